@@ -524,7 +524,7 @@ package bsp_pkg;
   localparam logic [5:0] MfAperSize = 6'h18;
   localparam logic [5:0] MfXlatRoot = 6'h20;
   localparam logic [5:0] MfXlatCtrl = 6'h28;
-  localparam logic [5:0] MfFault = 6'h2c;
+  localparam logic [5:0] MfFault = 6'h30;
 
   localparam logic [31:0] BlockId = 32'h4253_5001;
 
