@@ -580,7 +580,10 @@ package bsp_pkg;
 
   // Address of a memory request header, 3DW or 4DW
   function automatic host_addr_t mem_hdr_addr(hdr_t hdr);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Tag, byte enables and requester are not part of the address
     mem_hdr_t h;
+    /* verilator lint_on UNUSEDSIGNAL */
     h = mem_hdr_t'(hdr);
     if (h.dw0.fmt[0]) return {h.addr_hi, h.addr_lo, 2'b00};
     return {32'b0, h.addr_hi[31:2], 2'b00};

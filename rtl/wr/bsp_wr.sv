@@ -56,4 +56,528 @@ module bsp_wr
   output fault_t                  fault_o
 );
 
+  localparam int unsigned StageW = $clog2(StageLines);
+  localparam int unsigned BankDepth = StageLines / 2;
+  localparam int unsigned UsedW = StageW + 1;
+  localparam int unsigned HoldW = 7;
+  localparam int unsigned QueueDepth = 8;
+
+  // Request as it moves through the path
+  typedef struct packed {
+    func_t func;
+    queue_t qnum;
+    slot_t slot;
+    logic epoch;
+    func_t xfunc;
+    logic write_ok;
+    host_addr_t host_addr;
+    dev_addr_t dev_off;
+    req_len_t len;
+    logic [BeatCountW-1:0] out_beats;
+  } job_t;
+
+  // Request waiting for read data
+  typedef struct packed {
+    job_t job;
+    logic failed;
+    logic [BeatCountW-1:0] in_beats;
+    logic [BeatCountW-1:0] first_beats;
+    logic [5:0] shift;
+    logic skip;
+  } read_job_t;
+
+  // Request ready to leave
+  typedef struct packed {
+    job_t job;
+    logic staged;
+    status_e status;
+  } emit_job_t;
+
+  // Lines the payload streamer reads or skips
+  typedef struct packed {
+    logic send;
+    logic [BeatCountW-1:0] beats;
+    logic [5:0] first_lane_byte;
+    logic [5:0] last_lane_byte;
+  } data_job_t;
+
+  logic [HoldW-1:0] held_q[NumFunc][2];
+  logic [UsedW-1:0] used_q;
+  logic accept;
+  job_t accept_job;
+  logic [10:0] host_span;
+
+  // Lines a request occupies, on the host alignment
+  assign host_span = 11'(wr_req_i.host_addr[5:0]) + 11'(wr_req_i.len) + 11'd63;
+  assign accept_job = '{
+    func: wr_req_i.func,
+    qnum: wr_req_i.qnum,
+    slot: wr_req_i.slot,
+    epoch: wr_req_i.epoch,
+    xfunc: wr_req_i.xfunc,
+    write_ok: wr_req_i.write_ok,
+    host_addr: wr_req_i.host_addr,
+    dev_off: wr_req_i.dev_off,
+    len: wr_req_i.len,
+    out_beats: BeatCountW'(host_span >> 6)
+  };
+
+  // Accept while a whole request of the largest size still fits
+  logic in_fifo_ready, in_fifo_valid, in_fifo_pop;
+  job_t in_fifo_job;
+
+  assign wr_req_ready_o = init_done_o && in_fifo_ready
+                          && (used_q <= UsedW'(StageLines - MaxReqBeats));
+  assign accept = wr_req_valid_i && wr_req_ready_o;
+
+  bsp_fifo #(
+    .Width($bits(job_t)),
+    .Depth(QueueDepth)
+  ) u_in_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (accept),
+    .in_ready_o (in_fifo_ready),
+    .in_data_i  (accept_job),
+    .out_valid_o(in_fifo_valid),
+    .out_ready_i(in_fifo_pop),
+    .out_data_o (in_fifo_job),
+    .count_o    ()
+  );
+
+  // Check stage one: sums
+  logic sum_valid_q;
+  job_t sum_job_q;
+  logic [DevAddrW:0] sum_end_q;
+  dev_addr_t sum_axi_addr_q;
+  dev_addr_t sum_size_q;
+  logic sum_ready;
+
+  assign in_fifo_pop = in_fifo_valid && sum_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else if (sum_ready) begin
+      sum_valid_q <= in_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fifo_pop) begin
+      sum_job_q <= in_fifo_job;
+      sum_end_q <= (DevAddrW + 1)'(in_fifo_job.dev_off) + (DevAddrW + 1)'(in_fifo_job.len);
+      sum_axi_addr_q <= aperture_i[in_fifo_job.func].base + in_fifo_job.dev_off;
+      sum_size_q <= aperture_i[in_fifo_job.func].size;
+    end
+  end
+
+  // Check stage two: aperture and burst shape
+  logic chk_valid_q;
+  read_job_t chk_job_q;
+  logic [DevAddrW-1:6] chk_axi_addr_q;
+  logic [BeatCountW-1:0] chk_first_beats_q;
+  logic chk_ready;
+  logic [6:0] lines_to_page;
+  logic [BeatCountW-1:0] in_beats;
+  logic [BeatCountW-1:0] first_beats;
+  logic delta_neg;
+
+  assign sum_ready = !sum_valid_q || chk_ready;
+  assign in_beats = BeatCountW'((11'(sum_axi_addr_q[5:0]) + 11'(sum_job_q.len) + 11'd63) >> 6);
+  assign lines_to_page = 7'd64 - 7'(sum_axi_addr_q[11:6]);
+  assign first_beats = (7'(in_beats) <= lines_to_page) ? in_beats : BeatCountW'(lines_to_page);
+  assign delta_neg = (sum_axi_addr_q[5:0] < sum_job_q.host_addr[5:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+    end else if (chk_ready) begin
+      chk_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q && chk_ready) begin
+      chk_job_q.job <= sum_job_q;
+      chk_job_q.failed <= (sum_end_q > (DevAddrW + 1)'(sum_size_q));
+      chk_job_q.in_beats <= in_beats;
+      chk_job_q.first_beats <= first_beats;
+      chk_job_q.shift <= sum_axi_addr_q[5:0] - sum_job_q.host_addr[5:0];
+      chk_job_q.skip <= !delta_neg;
+      chk_axi_addr_q <= sum_axi_addr_q[DevAddrW-1:6];
+      chk_first_beats_q <= first_beats;
+    end
+  end
+
+  // Address issue, up to two bursts split at device 4 KiB
+  logic ar_second_q;
+  logic ar_busy_q;
+  logic rd_fifo_ready;
+  logic chk_take;
+
+  assign chk_take = chk_valid_q && rd_fifo_ready
+                    && (chk_job_q.failed || !ar_busy_q);
+  assign chk_ready = !chk_valid_q || chk_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_busy_q <= 1'b0;
+      ar_second_q <= 1'b0;
+      axi_arvalid_o <= 1'b0;
+      axi_araddr_o <= '0;
+      axi_arlen_o <= '0;
+    end else begin
+      if (chk_take && !chk_job_q.failed) begin
+        ar_busy_q <= 1'b1;
+        ar_second_q <= (chk_first_beats_q != chk_job_q.in_beats);
+        axi_arvalid_o <= 1'b1;
+        axi_araddr_o <= {chk_axi_addr_q, 6'b0};
+        axi_arlen_o <= 8'(chk_first_beats_q - 1'b1);
+      end else if (axi_arvalid_o && axi_arready_i) begin
+        if (ar_second_q) begin
+          ar_second_q <= 1'b0;
+          axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
+          axi_arlen_o <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
+        end else begin
+          ar_busy_q <= 1'b0;
+          axi_arvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign axi_arid_o = '0;
+  assign axi_arsize_o = 3'd6;
+  assign axi_arburst_o = 2'b01;
+
+  // Requests waiting for read data, in issue order
+  logic rd_valid, rd_pop;
+  read_job_t rd_job;
+
+  bsp_fifo #(
+    .Width($bits(read_job_t)),
+    .Depth(QueueDepth)
+  ) u_rd_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (chk_take),
+    .in_ready_o (rd_fifo_ready),
+    .in_data_i  (chk_job_q),
+    .out_valid_o(rd_valid),
+    .out_ready_i(rd_pop),
+    .out_data_o (rd_job),
+    .count_o    ()
+  );
+
+  // Realign read data to the host alignment
+  logic [BeatCountW-1:0] in_count_q, out_count_q;
+  data_t prev_q;
+  logic rd_err_q;
+  logic flush;
+  logic beat_in;
+  logic stage_write;
+  data_t stage_wdata;
+  logic [StageW-1:0] wr_line_q;
+  logic emit_fifo_ready;
+  logic [2*DataW-1:0] window;
+  logic rd_done;
+  status_e rd_status;
+
+  assign flush = rd_valid && !rd_job.failed && (in_count_q == rd_job.in_beats)
+                 && (out_count_q != rd_job.job.out_beats);
+  assign axi_rready_o = rd_valid && !rd_job.failed && (in_count_q != rd_job.in_beats);
+  assign beat_in = axi_rvalid_i && axi_rready_o;
+  assign window = {(flush ? data_t'('0) : axi_rdata_i), prev_q};
+  assign stage_wdata = data_t'(window >> {rd_job.shift, 3'b000});
+  assign stage_write = flush || (beat_in && (in_count_q != '0 || !rd_job.skip));
+  assign rd_done = rd_valid && emit_fifo_ready
+                   && (rd_job.failed || ((in_count_q == rd_job.in_beats)
+                                         && (out_count_q == rd_job.job.out_beats)));
+  assign rd_pop = rd_done;
+  assign rd_status = rd_job.failed ? ST_APERTURE : (rd_err_q ? ST_AXI_ERR : ST_OK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_count_q <= '0;
+      out_count_q <= '0;
+      rd_err_q <= 1'b0;
+      wr_line_q <= '0;
+    end else begin
+      if (rd_done) begin
+        in_count_q <= '0;
+        out_count_q <= '0;
+        rd_err_q <= 1'b0;
+      end else begin
+        if (beat_in) begin
+          in_count_q <= in_count_q + 1'b1;
+          if (axi_rresp_i == 2'b10 || axi_rresp_i == 2'b11) rd_err_q <= 1'b1;
+        end
+        if (stage_write) out_count_q <= out_count_q + 1'b1;
+      end
+      if (stage_write) wr_line_q <= wr_line_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_in) prev_q <= axi_rdata_i;
+  end
+
+  // Requests ready to leave
+  logic emit_valid, emit_pop;
+  emit_job_t emit_job;
+
+  bsp_fifo #(
+    .Width($bits(emit_job_t)),
+    .Depth(QueueDepth)
+  ) u_emit_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (rd_done),
+    .in_ready_o (emit_fifo_ready),
+    .in_data_i  (emit_job_t'{job: rd_job.job, staged: !rd_job.failed, status: rd_status}),
+    .out_valid_o(emit_valid),
+    .out_ready_i(emit_pop),
+    .out_data_o (emit_job),
+    .count_o    ()
+  );
+
+  // Present headers; failed and torn-down requests leave without one
+  logic data_fifo_ready;
+  logic emit_silent;
+  logic hdr_take;
+  logic [5:0] last_byte;
+  data_job_t emit_data_job;
+
+  assign emit_silent = (emit_job.status != ST_OK) || func_teardown_i[emit_job.job.func];
+  assign wr_hdr_valid_o = emit_valid && !emit_silent && data_fifo_ready;
+  assign hdr_take = wr_hdr_valid_o && wr_hdr_ready_i;
+  assign emit_pop = emit_valid && data_fifo_ready && (emit_silent || wr_hdr_ready_i);
+  assign last_byte = emit_job.job.host_addr[5:0] + 6'(emit_job.job.len) - 6'd1;
+
+  assign wr_hdr_o = '{
+    hdr: mem_hdr(emit_job.job.host_addr, 13'(emit_job.job.len), 1'b1, 8'h00),
+    func: emit_job.job.func,
+    translated: 1'b1,
+    xfunc: emit_job.job.xfunc,
+    perm_ok: emit_job.job.write_ok,
+    epoch: emit_job.job.epoch,
+    beats: emit_job.job.out_beats
+  };
+
+  assign emit_data_job = '{
+    send: hdr_take && !wr_drop_i,
+    beats: emit_job.staged ? emit_job.job.out_beats : '0,
+    first_lane_byte: emit_job.job.host_addr[5:0],
+    last_lane_byte: last_byte
+  };
+
+  // Report every request once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2h_done_valid_o <= 1'b0;
+      d2h_done_o <= '0;
+      fault_valid_o <= 1'b0;
+      fault_o <= '0;
+    end else begin
+      d2h_done_valid_o <= emit_pop;
+      d2h_done_o.slot <= emit_job.job.slot;
+      if (emit_job.status != ST_OK) d2h_done_o.status <= emit_job.status;
+      else if (emit_silent || wr_drop_i) d2h_done_o.status <= ST_GATE_DROP;
+      else d2h_done_o.status <= ST_OK;
+      fault_valid_o <= emit_pop && (emit_job.status != ST_OK);
+      fault_o.func <= emit_job.job.func;
+      fault_o.qnum <= emit_job.job.qnum;
+      fault_o.kind <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
+      fault_o.addr <= host_addr_t'(emit_job.job.dev_off);
+    end
+  end
+
+  // Lines to send or skip, in order
+  logic data_valid, data_pop;
+  data_job_t data_job;
+
+  bsp_fifo #(
+    .Width($bits(data_job_t)),
+    .Depth(QueueDepth)
+  ) u_data_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (emit_pop),
+    .in_ready_o (data_fifo_ready),
+    .in_data_i  (emit_data_job),
+    .out_valid_o(data_valid),
+    .out_ready_i(data_pop),
+    .out_data_o (data_job),
+    .count_o    ()
+  );
+
+  // Read staging lines for the payload
+  logic [StageW-1:0] rd_line_q;
+  logic [BeatCountW-1:0] beat_q;
+  logic stage_read;
+  logic skip_lines;
+  logic read_pending_q;
+  logic [1:0] out_count;
+  logic out_ready;
+  logic out_valid;
+  rq_beat_t out_beat;
+  logic bank_clash;
+  lanes_t read_lanes;
+  logic read_last;
+  logic read_first;
+  lanes_t pending_lanes_q;
+  logic pending_last_q;
+  data_t stage_rdata;
+  data_t [1:0] bank_rdata;
+  logic pending_bank_q;
+
+  assign bank_clash = stage_write && (wr_line_q[0] == rd_line_q[0]);
+  assign skip_lines = data_valid && !data_job.send;
+  assign read_first = (beat_q == '0);
+  assign read_last = (beat_q == data_job.beats - 1'b1);
+  assign stage_read = data_valid && data_job.send && !bank_clash
+                      && ((2'(out_count) + 2'(read_pending_q)) < 2'd2);
+  assign data_pop = skip_lines || (stage_read && read_last);
+
+  // Mark the lanes that carry payload
+  always_comb begin
+    for (int lane = 0; lane < NumLane; lane++) begin
+      read_lanes[lane] = 1'b1;
+      if (read_first && (lane < int'(data_job.first_lane_byte[5:2]))) read_lanes[lane] = 1'b0;
+      if (read_last && (lane > int'(data_job.last_lane_byte[5:2]))) read_lanes[lane] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_line_q <= '0;
+      beat_q <= '0;
+      read_pending_q <= 1'b0;
+      pending_lanes_q <= '0;
+      pending_last_q <= 1'b0;
+      pending_bank_q <= 1'b0;
+    end else begin
+      read_pending_q <= stage_read;
+      if (skip_lines) begin
+        rd_line_q <= rd_line_q + StageW'(data_job.beats);
+      end else if (stage_read) begin
+        rd_line_q <= rd_line_q + 1'b1;
+        beat_q <= read_last ? '0 : beat_q + 1'b1;
+        pending_lanes_q <= read_lanes;
+        pending_last_q <= read_last;
+        pending_bank_q <= rd_line_q[0];
+      end
+    end
+  end
+
+  // Staging banks, even and odd lines
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic bank_write, bank_read;
+
+    assign bank_write = stage_write && (wr_line_q[0] == 1'(bank));
+    assign bank_read = stage_read && (rd_line_q[0] == 1'(bank));
+
+    bsp_ram_1p #(
+      .Width(DataW),
+      .Depth(BankDepth)
+    ) u_bank (
+      .clk_i,
+      .req_i  (bank_write || bank_read),
+      .write_i(bank_write),
+      .addr_i (bank_write ? wr_line_q[StageW-1:1] : rd_line_q[StageW-1:1]),
+      .wdata_i(stage_wdata),
+      .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  assign stage_rdata = bank_rdata[pending_bank_q];
+
+  // Payload skid buffer
+  bsp_fifo #(
+    .Width($bits(rq_beat_t)),
+    .Depth(2)
+  ) u_out_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (read_pending_q),
+    .in_ready_o (out_ready),
+    .in_data_i  (rq_beat_t'{data: stage_rdata, dw_en: pending_lanes_q, last: pending_last_q}),
+    .out_valid_o(out_valid),
+    .out_ready_i(wr_data_ready_i),
+    .out_data_o (out_beat),
+    .count_o    (out_count)
+  );
+
+  assign wr_data_valid_o = out_valid;
+  assign wr_data_o = out_beat;
+
+  // Count reserved staging lines
+  logic [UsedW-1:0] freed;
+
+  assign freed = (skip_lines ? UsedW'(data_job.beats) : UsedW'(stage_read))
+                 + ((rd_done && rd_job.failed) ? UsedW'(rd_job.job.out_beats) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= used_q + (accept ? UsedW'(accept_job.out_beats) : '0) - freed;
+    end
+  end
+
+  // Count requests held per function and epoch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int func = 0; func < NumFunc; func++) begin
+        held_q[func][0] <= '0;
+        held_q[func][1] <= '0;
+      end
+    end else begin
+      for (int func = 0; func < NumFunc; func++) begin
+        for (int epoch = 0; epoch < 2; epoch++) begin
+          logic inc, dec;
+          inc = accept && (accept_job.func == func_t'(func)) && (accept_job.epoch == 1'(epoch));
+          dec = emit_pop && (emit_job.job.func == func_t'(func))
+                && (emit_job.job.epoch == 1'(epoch));
+          if (inc && !dec) held_q[func][epoch] <= held_q[func][epoch] + 1'b1;
+          else if (dec && !inc) held_q[func][epoch] <= held_q[func][epoch] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int func = 0; func < NumFunc; func++) begin
+      func_busy_o[func] = (held_q[func][0] != '0) || (held_q[func][1] != '0);
+      old_busy_o[func] = (held_q[func][!epoch_i[func]] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) init_done_o <= 1'b0;
+    else init_done_o <= 1'b1;
+  end
+
+  // Checks
+  `BSP_ASSERT_STABLE(ArStable, axi_arvalid_o, axi_arready_i, {axi_araddr_o, axi_arlen_o})
+  `BSP_ASSERT_STABLE(HdrStable, wr_hdr_valid_o, wr_hdr_ready_i, wr_hdr_o)
+  `BSP_ASSERT_STABLE(DataStable, wr_data_valid_o, wr_data_ready_i, wr_data_o)
+  `BSP_ASSERT(UsedInRange, used_q <= UsedW'(StageLines))
+  `BSP_ASSERT(ReqLenLegal, wr_req_valid_i |-> (wr_req_i.len != '0)
+                                 && (wr_req_i.len <= req_len_t'(MaxReqBytes)))
+  `BSP_ASSERT(ReqNoPageCross, wr_req_valid_i |-> ((13'(wr_req_i.host_addr[11:0])
+                                                    + 13'(wr_req_i.len)) <= 13'd4096))
+  `BSP_ASSERT(RlastMatches, beat_in |-> (axi_rlast_i == ((in_count_q + 1'b1 == rd_job.in_beats)
+                                                         || (in_count_q + 1'b1 == rd_job.first_beats))))
+  `BSP_ASSERT(NoRidOther, axi_rvalid_i |-> (axi_rid_i == '0))
+  `BSP_ASSERT(SkidNoOverflow, read_pending_q |-> out_ready)
+  `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
+  `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
+
 endmodule
