@@ -123,10 +123,8 @@ module bsp_regs
   endfunction
 
   // Non-posted unless a memory write or a message
-  function automatic logic is_posted(hdr_t hdr);
-    mem_hdr_t h;
-    h = mem_hdr_t'(hdr);
-    return (h.dw0.kind == TypeMem && h.dw0.fmt[1]) || (h.dw0.kind[4:3] == 2'b10);
+  function automatic logic is_posted(logic [2:0] fmt, logic [4:0] kind);
+    return (kind == TypeMem && fmt[1]) || (kind[4:3] == 2'b10);
   endfunction
 
   // ------------------------------------------------------------------
@@ -144,11 +142,13 @@ module bsp_regs
   logic       req_in_ready;
   logic       req_push;
   host_addr_t cq_addr;
+  tlp_dw0_t   cq_dw0;
 
   assign cq_ready_o = init_done_i && (skip_q || !cap_valid_q || req_in_ready);
   assign cq_take = cq_valid_i && cq_ready_o;
   assign cq_take_sop = cq_take && cq_i.sop && !skip_q;
   assign cq_addr = mem_hdr_addr(cq_i.hdr);
+  assign cq_dw0 = tlp_dw0_t'(cq_i.hdr[31:0]);
 
   // Register the header beat and swallow the rest of a long TLP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,6 +190,7 @@ module bsp_regs
   reg_unit_e  unit;
   logic [12:0] span;
   mmio_t      decoded;
+  logic       unused_decode_bits;
 
   assign cap_hdr = mem_hdr_t'(cap_hdr_q);
   assign cap_addr = mem_hdr_addr(cap_hdr_q);
@@ -249,10 +250,13 @@ module bsp_regs
              - 13'(first_offset(cap_hdr.first_be)) - 13'(last_gap(cap_hdr.last_be));
   end
 
+  assign unused_decode_bits = ^{cq_addr[63:6], cq_addr[2:0], cap_hdr.addr_lo, cap_hdr.ph,
+                                cap_hdr.addr_hi, func_block[15:6], func_block[2:0], span[12]};
+
   // Build the queued request
   always_comb begin
     decoded = '0;
-    decoded.posted = is_posted(cap_hdr_q);
+    decoded.posted = is_posted(cap_hdr.dw0.fmt, cap_hdr.dw0.kind);
     decoded.unit = unit;
     decoded.addr = cap_addr;
     decoded.cpl.requester = cap_hdr.requester;
@@ -276,7 +280,7 @@ module bsp_regs
     end
 
     if (!shape_ok || !bar_ok || !func_ok || !mapped) decoded.action = ACT_BAD;
-    else if (decoded.req.wstrb == '0 && cap_hdr.first_be == 4'h0) decoded.action = ACT_EMPTY;
+    else if (cap_hdr.dw0.length == 10'd1 && cap_hdr.first_be == 4'h0) decoded.action = ACT_EMPTY;
     else if (global_reg) decoded.action = ACT_GLOBAL;
     else decoded.action = ACT_UNIT;
   end
@@ -285,6 +289,7 @@ module bsp_regs
   // Request queue
 
   logic  req_out_valid;
+  logic [$clog2(ReqDepth+1)-1:0] unused_req_count;
   logic  req_pop;
   mmio_t req_head;
 
@@ -303,7 +308,7 @@ module bsp_regs
     .out_valid_o(req_out_valid),
     .out_ready_i(req_pop),
     .out_data_o (req_head),
-    .count_o    ()
+    .count_o    (unused_req_count)
   );
 
   // ------------------------------------------------------------------
@@ -388,7 +393,7 @@ module bsp_regs
       fault_valid_o <= cur_done && cur_q.posted
                        && (cur_q.action == ACT_BAD || (cur_q.action == ACT_UNIT && cur_rsp.err));
       if (cur_done) begin
-        fault_o.func <= cur_q.req.mgmt ? '0 : cur_q.req.func;
+        fault_o.func <= cur_q.req.func;
         fault_o.qnum <= '0;
         fault_o.kind <= FK_MMIO;
         fault_o.addr <= cur_q.addr;
@@ -400,6 +405,7 @@ module bsp_regs
   // Completions
 
   logic      cc_out_valid;
+  logic [$clog2(NpCredits+1)-1:0] unused_cc_count;
   cc_entry_t cc_head;
   cpl_hdr_t  cpl;
   logic [3:0] first_lane;
@@ -417,7 +423,7 @@ module bsp_regs
     .out_valid_o(cc_out_valid),
     .out_ready_i(cc_ready_i && init_done_i),
     .out_data_o (cc_head),
-    .count_o    ()
+    .count_o    (unused_cc_count)
   );
 
   // Format the completion header
@@ -461,7 +467,7 @@ module bsp_regs
   logic                np_take;
   logic                cc_take;
 
-  assign np_take = cq_take_sop && !is_posted(cq_i.hdr);
+  assign np_take = cq_take_sop && !is_posted(cq_dw0.fmt, cq_dw0.kind);
   assign cc_take = cc_valid_o && cc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,8 +481,8 @@ module bsp_regs
   // Checks
 
 `ifndef SYNTHESIS
-  `BSP_ASSERT(RegsCqStable, cq_valid_i && !cq_ready_o |=> $stable(cq_i))
-  `BSP_ASSERT(RegsNpOnlyWithCredit, cq_valid_i && cq_i.sop && !skip_q && !is_posted(cq_i.hdr)
+  `BSP_ASSERT_STABLE(RegsCqStable, cq_valid_i, cq_ready_o, cq_i)
+  `BSP_ASSERT(RegsNpOnlyWithCredit, cq_valid_i && cq_i.sop && !skip_q && !is_posted(cq_dw0.fmt, cq_dw0.kind)
                                     |-> cq_np_ok_o)
   `BSP_ASSERT(RegsNpCountBound, np_count_q <= NpCountW'(NpCredits))
   `BSP_ASSERT(RegsNpCountNoUnderflow, cc_take |-> np_count_q != '0)

@@ -1,0 +1,7 @@
+# Elaboration checks
+read_slang -DSYNTHESIS -f rtl/bsp_ep.f --top bsp_ep
+hierarchy -check -top bsp_ep
+proc
+opt_clean
+check -assert -noinit
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
