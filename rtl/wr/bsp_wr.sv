@@ -213,6 +213,7 @@ module bsp_wr
 
   // Address issue, up to two bursts split at device 4 KiB
   logic ar_second_q;
+  logic [7:0] ar_second_len_q;
   logic ar_busy_q;
   logic rd_fifo_ready;
   logic chk_take;
@@ -225,6 +226,7 @@ module bsp_wr
     if (!rst_ni) begin
       ar_busy_q <= 1'b0;
       ar_second_q <= 1'b0;
+      ar_second_len_q <= '0;
       axi_arvalid_o <= 1'b0;
       axi_araddr_o <= '0;
       axi_arlen_o <= '0;
@@ -232,6 +234,7 @@ module bsp_wr
       if (chk_take && !chk_job_q.failed) begin
         ar_busy_q <= 1'b1;
         ar_second_q <= (chk_first_beats_q != chk_job_q.in_beats);
+        ar_second_len_q <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
         axi_arvalid_o <= 1'b1;
         axi_araddr_o <= {chk_axi_addr_q, 6'b0};
         axi_arlen_o <= 8'(chk_first_beats_q - 1'b1);
@@ -239,7 +242,7 @@ module bsp_wr
         if (ar_second_q) begin
           ar_second_q <= 1'b0;
           axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
-          axi_arlen_o <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
+          axi_arlen_o <= ar_second_len_q;
         end else begin
           ar_busy_q <= 1'b0;
           axi_arvalid_o <= 1'b0;
