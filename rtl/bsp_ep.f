@@ -4,6 +4,8 @@ ${BSP_ROOT}/rtl/common/bsp_fifo.sv
 ${BSP_ROOT}/rtl/common/bsp_rst_sync.sv
 ${BSP_ROOT}/rtl/common/bsp_ram_1p.sv
 ${BSP_ROOT}/rtl/common/bsp_ram_1r1w.sv
+${BSP_ROOT}/rtl/common/bsp_macro_1p.sv
+${BSP_ROOT}/rtl/common/bsp_macro_1r1w.sv
 ${BSP_ROOT}/rtl/regs/bsp_regs.sv
 ${BSP_ROOT}/rtl/queue/bsp_queue.sv
 ${BSP_ROOT}/rtl/xlat/bsp_xlat.sv

@@ -1,28 +1,106 @@
 // Two-port RAM wrapper, one read and one write port
 
 module bsp_ram_1r1w #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 256,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             rd_en_i,
-  input  logic [AddrW-1:0] rd_addr_i,
-  output logic [Width-1:0] rd_data_o,
-  input  logic             wr_en_i,
-  input  logic [AddrW-1:0] wr_addr_i,
-  input  logic [Width-1:0] wr_data_i
+    input  logic             clk_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i
 );
 
-  // A read of the address written in the same cycle returns the old data
-  logic [Width-1:0] mem_q[Depth];
-  logic [Width-1:0] rdata_q;
+  // Macro table: words and bits of each register-file kind
+  localparam int unsigned NumKind = 3;
+  localparam int unsigned KindDepth[NumKind] = '{128, 64, 32};
+  localparam int unsigned KindWidth[NumKind] = '{64, 64, 46};
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
-    if (rd_en_i) rdata_q <= mem_q[rd_addr_i];
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    longint unsigned best_bits = 64'hffff_ffff_ffff_ffff;
+    for (int unsigned kind = 0; kind < NumKind; kind++) begin
+      longint unsigned bits;
+      bits = ((64'(Width) + 64'(KindWidth[kind]) - 64'd1) / 64'(KindWidth[kind]))
+             * ((64'(Depth) + 64'(KindDepth[kind]) - 64'd1) / 64'(KindDepth[kind]))
+             * 64'(KindWidth[kind] * KindDepth[kind]);
+      if (bits < best_bits) begin
+        best = kind;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef BSP_ASAP7_MACROS
+  localparam bit UseMacro = (Width * Depth > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Kind = pick_kind();
+    localparam int unsigned TileDepth = KindDepth[Kind];
+    localparam int unsigned TileWidth = KindWidth[Kind];
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Rows-1:0][Cols*TileWidth-1:0] row_rdata;
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    logic [RowW-1:0] read_row, write_row;
+    logic [RowW-1:0] read_row_q;
+
+    assign wdata_wide = (Cols * TileWidth)'(wr_data_i);
+    if (Rows > 1) begin : g_row
+      assign read_row  = rd_addr_i[AddrW-1:TileAddrW];
+      assign write_row = wr_addr_i[AddrW-1:TileAddrW];
+    end else begin : g_one_row
+      assign read_row  = '0;
+      assign write_row = '0;
+    end
+
+    // Remember the row of the last read for the output mux
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) read_row_q <= read_row;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_rows
+      for (genvar c = 0; c < Cols; c++) begin : g_cols
+        logic [63:0] tile_rdata;
+
+        bsp_macro_1r1w #(
+            .Kind(Kind)
+        ) u_tile (
+            .clk_i,
+            .rd_en_i  (rd_en_i && (read_row == RowW'(r))),
+            .rd_addr_i(7'(rd_addr_i[TileAddrW-1:0])),
+            .rd_data_o(tile_rdata),
+            .wr_en_i  (wr_en_i && (write_row == RowW'(r))),
+            .wr_addr_i(7'(wr_addr_i[TileAddrW-1:0])),
+            .wr_data_i(64'(wdata_wide[c*TileWidth+:TileWidth]))
+        );
+
+        assign row_rdata[r][c*TileWidth+:TileWidth] = tile_rdata[TileWidth-1:0];
+      end
+    end
+
+    assign rd_data_o = row_rdata[read_row_q][Width-1:0];
+  end else begin : g_flops
+    // Behavioural array; a read of the address written in the same cycle returns the old data
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
+      if (rd_en_i) rdata_q <= mem_q[rd_addr_i];
+    end
+
+    assign rd_data_o = rdata_q;
   end
-
-  assign rd_data_o = rdata_q;
 
 endmodule

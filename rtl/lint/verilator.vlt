@@ -8,3 +8,6 @@ lint_off -rule SYNCASYNCNET
 
 // Package constants are shared by all units and the reduced-size build; not every build uses each one
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/bsp_pkg.sv"
+
+// Macro tiles have ports as wide as the widest macro; each kind uses a part
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/bsp_macro_*.sv"

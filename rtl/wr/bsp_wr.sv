@@ -5,55 +5,55 @@
 module bsp_wr
   import bsp_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  output logic                    init_done_o,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
 
-  // Function state
-  input  func_mask_t              func_teardown_i,
-  input  aperture_t [NumFunc-1:0] aperture_i,
-  input  func_mask_t              epoch_i,
+    // Function state
+    input func_mask_t               func_teardown_i,
+    input aperture_t  [NumFunc-1:0] aperture_i,
+    input func_mask_t               epoch_i,
 
-  // Write requests from the scheduler
-  input  logic                    wr_req_valid_i,
-  output logic                    wr_req_ready_o,
-  input  wr_req_t                 wr_req_i,
+    // Write requests from the scheduler
+    input  logic    wr_req_valid_i,
+    output logic    wr_req_ready_o,
+    input  wr_req_t wr_req_i,
 
-  // Headers and payload to RQ
-  output logic                    wr_hdr_valid_o,
-  input  logic                    wr_hdr_ready_i,
-  output rq_hdr_t                 wr_hdr_o,
-  input  logic                    wr_drop_i,
-  output logic                    wr_data_valid_o,
-  input  logic                    wr_data_ready_i,
-  output rq_beat_t                wr_data_o,
+    // Headers and payload to RQ
+    output logic     wr_hdr_valid_o,
+    input  logic     wr_hdr_ready_i,
+    output rq_hdr_t  wr_hdr_o,
+    input  logic     wr_drop_i,
+    output logic     wr_data_valid_o,
+    input  logic     wr_data_ready_i,
+    output rq_beat_t wr_data_o,
 
-  // Per-TLP acceptance
-  output logic                    d2h_done_valid_o,
-  output req_done_t               d2h_done_o,
+    // Per-TLP acceptance
+    output logic      d2h_done_valid_o,
+    output req_done_t d2h_done_o,
 
-  // AXI read channels
-  output logic                    axi_arvalid_o,
-  input  logic                    axi_arready_i,
-  output logic [AxiIdW-1:0]       axi_arid_o,
-  output dev_addr_t               axi_araddr_o,
-  output logic [7:0]              axi_arlen_o,
-  output logic [2:0]              axi_arsize_o,
-  output logic [1:0]              axi_arburst_o,
-  input  logic                    axi_rvalid_i,
-  output logic                    axi_rready_o,
-  input  logic [AxiIdW-1:0]       axi_rid_i,
-  input  data_t                   axi_rdata_i,
-  input  logic [1:0]              axi_rresp_i,
-  input  logic                    axi_rlast_i,
+    // AXI read channels
+    output logic                   axi_arvalid_o,
+    input  logic                   axi_arready_i,
+    output logic      [AxiIdW-1:0] axi_arid_o,
+    output dev_addr_t              axi_araddr_o,
+    output logic      [       7:0] axi_arlen_o,
+    output logic      [       2:0] axi_arsize_o,
+    output logic      [       1:0] axi_arburst_o,
+    input  logic                   axi_rvalid_i,
+    output logic                   axi_rready_o,
+    input  logic      [AxiIdW-1:0] axi_rid_i,
+    input  data_t                  axi_rdata_i,
+    input  logic      [       1:0] axi_rresp_i,
+    input  logic                   axi_rlast_i,
 
-  // Holdings
-  output func_mask_t              old_busy_o,
-  output func_mask_t              func_busy_o,
+    // Holdings
+    output func_mask_t old_busy_o,
+    output func_mask_t func_busy_o,
 
-  // Faults
-  output logic                    fault_valid_o,
-  output fault_t                  fault_o
+    // Faults
+    output logic   fault_valid_o,
+    output fault_t fault_o
 );
 
   localparam int unsigned StageW = $clog2(StageLines);
@@ -110,17 +110,17 @@ module bsp_wr
   // Lines a request occupies, on the host alignment
   assign host_span = 11'(wr_req_i.host_addr[5:0]) + 11'(wr_req_i.len) + 11'd63;
   assign accept_job = '{
-    func: wr_req_i.func,
-    qnum: wr_req_i.qnum,
-    slot: wr_req_i.slot,
-    epoch: wr_req_i.epoch,
-    xfunc: wr_req_i.xfunc,
-    write_ok: wr_req_i.write_ok,
-    host_addr: wr_req_i.host_addr,
-    dev_off: wr_req_i.dev_off,
-    len: wr_req_i.len,
-    out_beats: BeatCountW'(host_span >> 6)
-  };
+          func: wr_req_i.func,
+          qnum: wr_req_i.qnum,
+          slot: wr_req_i.slot,
+          epoch: wr_req_i.epoch,
+          xfunc: wr_req_i.xfunc,
+          write_ok: wr_req_i.write_ok,
+          host_addr: wr_req_i.host_addr,
+          dev_off: wr_req_i.dev_off,
+          len: wr_req_i.len,
+          out_beats: BeatCountW'(host_span >> 6)
+      };
 
   // Accept while a whole request of the largest size still fits
   logic in_fifo_ready, in_fifo_valid, in_fifo_pop;
@@ -131,19 +131,19 @@ module bsp_wr
   assign accept = wr_req_valid_i && wr_req_ready_o;
 
   bsp_fifo #(
-    .Width($bits(job_t)),
-    .Depth(QueueDepth)
+      .Width($bits(job_t)),
+      .Depth(QueueDepth)
   ) u_in_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (accept),
-    .in_ready_o (in_fifo_ready),
-    .in_data_i  (accept_job),
-    .out_valid_o(in_fifo_valid),
-    .out_ready_i(in_fifo_pop),
-    .out_data_o (in_fifo_job),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (in_fifo_ready),
+      .in_data_i  (accept_job),
+      .out_valid_o(in_fifo_valid),
+      .out_ready_i(in_fifo_pop),
+      .out_data_o (in_fifo_job),
+      .count_o    ()
   );
 
   // Check stage one: sums
@@ -218,8 +218,7 @@ module bsp_wr
   logic rd_fifo_ready;
   logic chk_take;
 
-  assign chk_take = chk_valid_q && rd_fifo_ready
-                    && (chk_job_q.failed || !ar_busy_q);
+  assign chk_take  = chk_valid_q && rd_fifo_ready && (chk_job_q.failed || !ar_busy_q);
   assign chk_ready = !chk_valid_q || chk_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,9 +239,9 @@ module bsp_wr
         axi_arlen_o <= 8'(chk_first_beats_q - 1'b1);
       end else if (axi_arvalid_o && axi_arready_i) begin
         if (ar_second_q) begin
-          ar_second_q <= 1'b0;
+          ar_second_q  <= 1'b0;
           axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
-          axi_arlen_o <= ar_second_len_q;
+          axi_arlen_o  <= ar_second_len_q;
         end else begin
           ar_busy_q <= 1'b0;
           axi_arvalid_o <= 1'b0;
@@ -260,19 +259,19 @@ module bsp_wr
   read_job_t rd_job;
 
   bsp_fifo #(
-    .Width($bits(read_job_t)),
-    .Depth(QueueDepth)
+      .Width($bits(read_job_t)),
+      .Depth(QueueDepth)
   ) u_rd_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (chk_take),
-    .in_ready_o (rd_fifo_ready),
-    .in_data_i  (chk_job_q),
-    .out_valid_o(rd_valid),
-    .out_ready_i(rd_pop),
-    .out_data_o (rd_job),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (chk_take),
+      .in_ready_o (rd_fifo_ready),
+      .in_data_i  (chk_job_q),
+      .out_valid_o(rd_valid),
+      .out_ready_i(rd_pop),
+      .out_data_o (rd_job),
+      .count_o    ()
   );
 
   // Realign read data to the host alignment
@@ -333,19 +332,19 @@ module bsp_wr
   emit_job_t emit_job;
 
   bsp_fifo #(
-    .Width($bits(emit_job_t)),
-    .Depth(QueueDepth)
+      .Width($bits(emit_job_t)),
+      .Depth(QueueDepth)
   ) u_emit_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (rd_done),
-    .in_ready_o (emit_fifo_ready),
-    .in_data_i  (emit_job_t'{job: rd_job.job, staged: !rd_job.failed, status: rd_status}),
-    .out_valid_o(emit_valid),
-    .out_ready_i(emit_pop),
-    .out_data_o (emit_job),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (rd_done),
+      .in_ready_o (emit_fifo_ready),
+      .in_data_i  (emit_job_t'{job: rd_job.job, staged: !rd_job.failed, status: rd_status}),
+      .out_valid_o(emit_valid),
+      .out_ready_i(emit_pop),
+      .out_data_o (emit_job),
+      .count_o    ()
   );
 
   // Present headers; failed and torn-down requests leave without one
@@ -362,21 +361,21 @@ module bsp_wr
   assign last_byte = emit_job.job.host_addr[5:0] + 6'(emit_job.job.len) - 6'd1;
 
   assign wr_hdr_o = '{
-    hdr: mem_hdr(emit_job.job.host_addr, 13'(emit_job.job.len), 1'b1, 8'h00),
-    func: emit_job.job.func,
-    translated: 1'b1,
-    xfunc: emit_job.job.xfunc,
-    perm_ok: emit_job.job.write_ok,
-    epoch: emit_job.job.epoch,
-    beats: emit_job.job.out_beats
-  };
+          hdr: mem_hdr(emit_job.job.host_addr, 13'(emit_job.job.len), 1'b1, 8'h00),
+          func: emit_job.job.func,
+          translated: 1'b1,
+          xfunc: emit_job.job.xfunc,
+          perm_ok: emit_job.job.write_ok,
+          epoch: emit_job.job.epoch,
+          beats: emit_job.job.out_beats
+      };
 
   assign emit_data_job = '{
-    send: hdr_take && !wr_drop_i,
-    beats: emit_job.staged ? emit_job.job.out_beats : '0,
-    first_lane_byte: emit_job.job.host_addr[5:0],
-    last_lane_byte: last_byte
-  };
+          send: hdr_take && !wr_drop_i,
+          beats: emit_job.staged ? emit_job.job.out_beats : '0,
+          first_lane_byte: emit_job.job.host_addr[5:0],
+          last_lane_byte: last_byte
+      };
 
   // Report every request once
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,15 +386,15 @@ module bsp_wr
       fault_o <= '0;
     end else begin
       d2h_done_valid_o <= emit_pop;
-      d2h_done_o.slot <= emit_job.job.slot;
+      d2h_done_o.slot  <= emit_job.job.slot;
       if (emit_job.status != ST_OK) d2h_done_o.status <= emit_job.status;
       else if (emit_silent || wr_drop_i) d2h_done_o.status <= ST_GATE_DROP;
       else d2h_done_o.status <= ST_OK;
       fault_valid_o <= emit_pop && (emit_job.status != ST_OK);
-      fault_o.func <= emit_job.job.func;
-      fault_o.qnum <= emit_job.job.qnum;
-      fault_o.kind <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
-      fault_o.addr <= host_addr_t'(emit_job.job.dev_off);
+      fault_o.func  <= emit_job.job.func;
+      fault_o.qnum  <= emit_job.job.qnum;
+      fault_o.kind  <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
+      fault_o.addr  <= host_addr_t'(emit_job.job.dev_off);
     end
   end
 
@@ -404,19 +403,19 @@ module bsp_wr
   data_job_t data_job;
 
   bsp_fifo #(
-    .Width($bits(data_job_t)),
-    .Depth(QueueDepth)
+      .Width($bits(data_job_t)),
+      .Depth(QueueDepth)
   ) u_data_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (emit_pop),
-    .in_ready_o (data_fifo_ready),
-    .in_data_i  (emit_data_job),
-    .out_valid_o(data_valid),
-    .out_ready_i(data_pop),
-    .out_data_o (data_job),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (emit_pop),
+      .in_ready_o (data_fifo_ready),
+      .in_data_i  (emit_data_job),
+      .out_valid_o(data_valid),
+      .out_ready_i(data_pop),
+      .out_data_o (data_job),
+      .count_o    ()
   );
 
   // Read staging lines for the payload
@@ -483,18 +482,18 @@ module bsp_wr
     logic bank_write, bank_read;
 
     assign bank_write = stage_write && (wr_line_q[0] == 1'(bank));
-    assign bank_read = stage_read && (rd_line_q[0] == 1'(bank));
+    assign bank_read  = stage_read && (rd_line_q[0] == 1'(bank));
 
     bsp_ram_1p #(
-      .Width(DataW),
-      .Depth(BankDepth)
+        .Width(DataW),
+        .Depth(BankDepth)
     ) u_bank (
-      .clk_i,
-      .req_i  (bank_write || bank_read),
-      .write_i(bank_write),
-      .addr_i (bank_write ? wr_line_q[StageW-1:1] : rd_line_q[StageW-1:1]),
-      .wdata_i(stage_wdata),
-      .rdata_o(bank_rdata[bank])
+        .clk_i,
+        .req_i  (bank_write || bank_read),
+        .write_i(bank_write),
+        .addr_i (bank_write ? wr_line_q[StageW-1:1] : rd_line_q[StageW-1:1]),
+        .wdata_i(stage_wdata),
+        .rdata_o(bank_rdata[bank])
     );
   end
 
@@ -502,19 +501,19 @@ module bsp_wr
 
   // Payload skid buffer
   bsp_fifo #(
-    .Width($bits(rq_beat_t)),
-    .Depth(2)
+      .Width($bits(rq_beat_t)),
+      .Depth(2)
   ) u_out_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (read_pending_q),
-    .in_ready_o (out_ready),
-    .in_data_i  (rq_beat_t'{data: stage_rdata, dw_en: pending_lanes_q, last: pending_last_q}),
-    .out_valid_o(out_valid),
-    .out_ready_i(wr_data_ready_i),
-    .out_data_o (out_beat),
-    .count_o    (out_count)
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (read_pending_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (rq_beat_t'{data: stage_rdata, dw_en: pending_lanes_q, last: pending_last_q}),
+      .out_valid_o(out_valid),
+      .out_ready_i(wr_data_ready_i),
+      .out_data_o (out_beat),
+      .count_o    (out_count)
   );
 
   assign wr_data_valid_o = out_valid;
@@ -558,7 +557,7 @@ module bsp_wr
   always_comb begin
     for (int func = 0; func < NumFunc; func++) begin
       func_busy_o[func] = (held_q[func][0] != '0) || (held_q[func][1] != '0);
-      old_busy_o[func] = (held_q[func][!epoch_i[func]] != '0);
+      old_busy_o[func]  = (held_q[func][!epoch_i[func]] != '0);
     end
   end
 
@@ -572,12 +571,13 @@ module bsp_wr
   `BSP_ASSERT_STABLE(HdrStable, wr_hdr_valid_o, wr_hdr_ready_i, wr_hdr_o)
   `BSP_ASSERT_STABLE(DataStable, wr_data_valid_o, wr_data_ready_i, wr_data_o)
   `BSP_ASSERT(UsedInRange, used_q <= UsedW'(StageLines))
-  `BSP_ASSERT(ReqLenLegal, wr_req_valid_i |-> (wr_req_i.len != '0)
-                                 && (wr_req_i.len <= req_len_t'(MaxReqBytes)))
-  `BSP_ASSERT(ReqNoPageCross, wr_req_valid_i |-> ((13'(wr_req_i.host_addr[11:0])
-                                                    + 13'(wr_req_i.len)) <= 13'd4096))
-  `BSP_ASSERT(RlastMatches, beat_in |-> (axi_rlast_i == ((in_count_q + 1'b1 == rd_job.in_beats)
-                                                         || (in_count_q + 1'b1 == rd_job.first_beats))))
+  `BSP_ASSERT(ReqLenLegal,
+              wr_req_valid_i |-> (wr_req_i.len != '0) && (wr_req_i.len <= req_len_t'(MaxReqBytes)))
+  `BSP_ASSERT(ReqNoPageCross,
+              wr_req_valid_i |-> ((13'(wr_req_i.host_addr[11:0]) + 13'(wr_req_i.len)) <= 13'd4096))
+  `BSP_ASSERT(
+      RlastMatches,
+      beat_in |-> (axi_rlast_i == ((in_count_q + 1'b1 == rd_job.in_beats) || (in_count_q + 1'b1 == rd_job.first_beats))))
   `BSP_ASSERT(NoRidOther, axi_rvalid_i |-> (axi_rid_i == '0))
   `BSP_ASSERT(SkidNoOverflow, read_pending_q |-> out_ready)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
