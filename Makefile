@@ -7,7 +7,7 @@ RTL_F := $(BSP_ROOT)/rtl/bsp_ep.f
 VLT := $(BSP_ROOT)/rtl/lint/verilator.vlt
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model synth clean
 
 all: lint elab test
 
@@ -38,3 +38,15 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing at the slow corner, full size
+SYN_WORK := $(BUILD)/syn
+synth:
+	@mkdir -p $(SYN_WORK)
+	@echo "synth: OpenROAD flow synthesis, ASAP7, full size"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk \
+	  WORK_HOME=$(SYN_WORK) NUM_CORES=$$(nproc) synth
+	@echo "synth: timing before placement"
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk \
+	  WORK_HOME=$(SYN_WORK) NUM_CORES=$$(nproc) floorplan
+	scripts/synth_report.sh $(SYN_WORK)

@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Run every test suite and total the results
+set -uo pipefail
+cd "$(dirname "$0")/.."
+export BSP_ROOT=$PWD
+logs=build/test
+mkdir -p "$logs"
+
+# Suites: name and command; each prints PASS/FAIL lines and a closing "N passed, N failed"
+suites=(
+  "unit_cpl|make -s -f dv/unit/cpl/unit.mk run"
+  "unit_sched|make -s -f dv/unit/sched/unit.mk run"
+  "unit_xlat|make -s -f dv/unit/xlat/unit.mk run"
+  "top|make -s -f dv/tests.mk run"
+)
+
+known=dv/known_issues.txt
+passed=0
+failed=0
+known_failed=0
+for entry in "${suites[@]}"; do
+  name=${entry%%|*}
+  command=${entry#*|}
+  echo "test: suite $name"
+  log=$logs/$name.log
+  $command >"$log" 2>&1
+  status=$?
+  grep -E '^(PASS|FAIL) ' "$log" || true
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [ -z "$summary" ]; then
+    echo "FAIL $name: suite printed no result line (exit $status), see $log"
+    tail -n 20 "$log"
+    failed=$((failed + 1))
+    continue
+  fi
+  while read -r line; do
+    test_name=$(echo "$line" | awk '{print $2}' | tr -d ':')
+    if grep -qE "^${test_name}[[:space:]]" "$known" 2>/dev/null; then
+      known_failed=$((known_failed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  done < <(grep -E '^FAIL ' "$log")
+  passed=$((passed + $(grep -cE '^PASS ' "$log")))
+  if [ "$status" -ne 0 ] && ! grep -qE '^FAIL ' "$log"; then
+    echo "FAIL $name: suite exited with $status and no failing test, see $log"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "test: $known_failed failing tests are listed known issues (dv/known_issues.txt)"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
