@@ -1,0 +1,83 @@
+// Fetch pick over queues and functions
+
+`include "bsp_assert.svh"
+
+module bsp_queue_pick
+  import bsp_pkg::*;
+  import bsp_queue_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic [NumQueue-1:0]   eligible_i,
+  input  func_mask_t            func_ok_i,
+  output logic                  valid_o,
+  output qid_t                  qid_o,
+  input  logic                  taken_i
+);
+
+  logic [NumFunc-1:0][QueueW-1:0] queue_ptr_q;
+  logic [FuncW-1:0] func_ptr_q;
+  func_mask_t has_q;
+  logic [NumFunc-1:0][QueueW-1:0] pick_q;
+  logic out_valid_q;
+  qid_t out_qid_q;
+  func_mask_t has_d;
+  logic [NumFunc-1:0][QueueW-1:0] pick_d;
+  logic func_valid;
+  logic [FuncW-1:0] func_index;
+
+  // Pick a queue inside each function
+  for (genvar f = 0; f < NumFunc; f++) begin : g_func
+    bsp_queue_rr #(
+      .Width(QueuesPerFunc)
+    ) u_rr (
+      .request_i(eligible_i[f*QueuesPerFunc +: QueuesPerFunc]),
+      .pointer_i(queue_ptr_q[f]),
+      .valid_o  (has_d[f]),
+      .index_o  (pick_d[f])
+    );
+  end
+
+  // Pick a function among those with a queue
+  bsp_queue_rr #(
+    .Width(NumFunc)
+  ) u_func_rr (
+    .request_i(has_q & func_ok_i),
+    .pointer_i(func_ptr_q),
+    .valid_o  (func_valid),
+    .index_o  (func_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_q <= '0;
+      pick_q <= '0;
+      out_valid_q <= 1'b0;
+      out_qid_q <= '0;
+    end else begin
+      has_q <= has_d;
+      pick_q <= pick_d;
+      out_valid_q <= func_valid && !taken_i;
+      out_qid_q <= qid(func_t'(func_index), pick_q[func_index]);
+    end
+  end
+
+  // Advance the pointers past a taken pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_ptr_q <= '0;
+      func_ptr_q <= '0;
+    end else if (valid_o && taken_i) begin
+      queue_ptr_q[qid_func(qid_o)] <= qid_queue(qid_o) + 1'b1;
+      func_ptr_q <= qid_func(qid_o) + 1'b1;
+    end
+  end
+
+  assign valid_o = out_valid_q;
+  assign qid_o = out_qid_q;
+
+`ifndef SYNTHESIS
+  `BSP_ASSERT(PickTakenValid, taken_i |-> valid_o)
+`endif
+
+endmodule

@@ -1,0 +1,206 @@
+// Descriptor slot pool and quotas
+
+`include "bsp_assert.svh"
+
+module bsp_queue_slots
+  import bsp_pkg::*;
+  import bsp_queue_pkg::*;
+(
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // Quota changes
+  input  logic                               reserve_valid_i,
+  input  quota_event_t                       reserve_i,
+  input  logic                               unreserve_valid_i,
+  input  quota_event_t                       unreserve_i,
+  input  logic                               free_valid_i,
+  input  slot_t                              free_slot_i,
+  input  func_t                              free_func_i,
+
+  // Allocation
+  output logic                               alloc_valid_o,
+  output slot_t                              alloc_slot_o,
+  input  logic                               alloc_take_i,
+
+  // Room per function
+  output logic [NumFunc-1:0][DescCountW-1:0] avail_o,
+  output func_mask_t                         busy_o
+);
+
+  localparam int unsigned GroupW = (NumSlot < 64) ? NumSlot : 64;
+  localparam int unsigned NumGroup = NumSlot / GroupW;
+  localparam int unsigned GroupIdxW = $clog2(GroupW);
+  localparam int unsigned GroupSelW = (NumGroup > 1) ? $clog2(NumGroup) : 1;
+  localparam int unsigned SharedW = $clog2(NumSlot + 1);
+  localparam int unsigned EventW = $bits(quota_event_t);
+
+  // Free bitmap and its per-group summary
+  logic [NumSlot-1:0] free_q, free_d;
+  logic [NumGroup-1:0] group_any_q;
+  logic [NumGroup-1:0][GroupIdxW-1:0] group_first_q;
+  logic [GroupSelW-1:0] group_sel;
+
+  // Quota counters
+  logic [NumFunc-1:0][SlotCountW-1:0] used_q;
+  logic [SharedW-1:0] shared_q;
+  logic unreserve_out_valid, free_out_valid, unreserve_pop, free_pop;
+  quota_event_t unreserve_out, free_in, free_out;
+  logic apply;
+  func_t apply_func;
+  logic apply_add;
+  logic [DescCountW-1:0] apply_count;
+  logic [SlotCountW-1:0] used_old, used_new;
+  logic [SharedW-1:0] shared_room;
+  logic [NumFunc-1:0][SlotCountW:0] guaranteed, own_room, room;
+  logic unreserve_room, free_room;
+
+  function automatic logic [SlotCountW-1:0] excess(logic [SlotCountW-1:0] used);
+    return (used > SlotCountW'(SlotMinPerFunc)) ? used - SlotCountW'(SlotMinPerFunc) : '0;
+  endfunction
+
+  // Update the free bitmap
+  always_comb begin
+    free_d = free_q;
+    if (alloc_take_i) free_d[alloc_slot_o] = 1'b0;
+    if (free_valid_i) free_d[free_slot_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      group_any_q <= '1;
+      group_first_q <= '0;
+    end else begin
+      free_q <= free_d;
+      for (int g = 0; g < NumGroup; g++) begin
+        group_any_q[g] <= |free_d[g*GroupW +: GroupW];
+        group_first_q[g] <= '0;
+        for (int i = GroupW - 1; i >= 0; i--) begin
+          if (free_d[g*GroupW + i]) group_first_q[g] <= GroupIdxW'(i);
+        end
+      end
+    end
+  end
+
+  // Offer the lowest free slot
+  always_comb begin
+    group_sel = '0;
+    for (int g = NumGroup - 1; g >= 0; g--) begin
+      if (group_any_q[g]) group_sel = GroupSelW'(g);
+    end
+  end
+
+  assign alloc_valid_o = |group_any_q;
+  assign alloc_slot_o = slot_t'(group_sel * GroupW) + slot_t'(group_first_q[group_sel]);
+
+  // Queue returns so that a reservation is never delayed
+  assign free_in = '{func: free_func_i, count: DescCountW'(1)};
+
+  bsp_fifo #(
+    .Width(EventW),
+    .Depth(4)
+  ) u_unreserve_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (unreserve_valid_i),
+    .in_ready_o (unreserve_room),
+    .in_data_i  (unreserve_i),
+    .out_valid_o(unreserve_out_valid),
+    .out_ready_i(unreserve_pop),
+    .out_data_o (unreserve_out),
+    .count_o    ()
+  );
+
+  bsp_fifo #(
+    .Width(EventW),
+    .Depth(4)
+  ) u_free_fifo (
+    .clk_i,
+    .rst_ni,
+    .clear_i    (1'b0),
+    .in_valid_i (free_valid_i),
+    .in_ready_o (free_room),
+    .in_data_i  (free_in),
+    .out_valid_o(free_out_valid),
+    .out_ready_i(free_pop),
+    .out_data_o (free_out),
+    .count_o    ()
+  );
+
+  // Apply one quota change per cycle
+  always_comb begin
+    unreserve_pop = 1'b0;
+    free_pop = 1'b0;
+    apply = 1'b1;
+    apply_add = 1'b0;
+    apply_func = free_out.func;
+    apply_count = free_out.count;
+    if (reserve_valid_i) begin
+      apply_add = 1'b1;
+      apply_func = reserve_i.func;
+      apply_count = reserve_i.count;
+    end else if (unreserve_out_valid) begin
+      unreserve_pop = 1'b1;
+      apply_func = unreserve_out.func;
+      apply_count = unreserve_out.count;
+    end else if (free_out_valid) begin
+      free_pop = 1'b1;
+    end else begin
+      apply = 1'b0;
+    end
+    used_old = used_q[apply_func];
+    used_new = apply_add ? used_old + SlotCountW'(apply_count)
+                         : used_old - SlotCountW'(apply_count);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      shared_q <= '0;
+    end else if (apply) begin
+      used_q[apply_func] <= used_new;
+      shared_q <= shared_q + SharedW'(excess(used_new)) - SharedW'(excess(used_old));
+    end
+  end
+
+  // Work out how many more slots each function may reserve
+  always_comb begin
+    shared_room = SharedW'(SlotShared) - shared_q;
+    for (int f = 0; f < NumFunc; f++) begin
+      guaranteed[f] = (used_q[f] < SlotCountW'(SlotMinPerFunc))
+                      ? (SlotCountW + 1)'(SlotMinPerFunc) - {1'b0, used_q[f]} : '0;
+      own_room[f] = (used_q[f] < SlotCountW'(SlotMinPerFunc))
+                    ? (SlotCountW + 1)'(SlotMaxPerFunc - SlotMinPerFunc)
+                    : (SlotCountW + 1)'(SlotMaxPerFunc) - {1'b0, used_q[f]};
+      if (32'(shared_room) < 32'(own_room[f])) own_room[f] = (SlotCountW + 1)'(shared_room);
+      room[f] = guaranteed[f] + own_room[f];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_o <= '0;
+      busy_o <= '0;
+    end else begin
+      for (int f = 0; f < NumFunc; f++) begin
+        avail_o[f] <= (room[f] > (SlotCountW + 1)'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)
+                                                                 : DescCountW'(room[f]);
+        busy_o[f] <= used_q[f] != '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  `BSP_ASSERT(SlotTakeFree, alloc_take_i |-> alloc_valid_o && free_q[alloc_slot_o])
+  `BSP_ASSERT(SlotFreeOwned, free_valid_i |-> !free_q[free_slot_i])
+  `BSP_ASSERT(SlotNotBoth, !(alloc_take_i && free_valid_i && alloc_slot_o == free_slot_i))
+  `BSP_ASSERT(SlotSharedBound, shared_q <= SharedW'(SlotShared))
+  `BSP_ASSERT(SlotUsedBound, apply |-> used_new <= SlotCountW'(SlotMaxPerFunc))
+  `BSP_ASSERT(SlotNoUnderflow, apply && !apply_add |-> used_old >= SlotCountW'(apply_count))
+  `BSP_ASSERT(SlotUnreserveRoom, unreserve_valid_i |-> unreserve_room)
+  `BSP_ASSERT(SlotFreeRoom, free_valid_i |-> free_room)
+`endif
+
+endmodule
