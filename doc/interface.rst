@@ -940,7 +940,7 @@ The management BAR exists for the PF only. Its global registers sit at the botto
      - FAULT_VECTOR
      - RW
      - 0
-     - PF vector raised each time an entry is logged
+     - PF vector raised when an entry goes into an empty fault log
    * - MG_PF_VECTOR
      - [12]
      - FAULT_ENABLE
@@ -1374,7 +1374,7 @@ Each event on an unmasked vector sends its own message. When a vector is unmaske
 
 A message is a 4-byte memory write of MSIX_DATA with all byte enables set. The block reads the entry when it forms the message, so a write to the entry that is applied before then is used. You should change an entry only while it is masked, as PCIe requires, and the outcome of changing an unmasked entry while a message forms is not specified. The message address is an IOVA of the function. It is translated through f's own translation with write permission, like any other write of f. If that lookup faults, no message is sent, FK_MSIX_XLAT is raised and the pending bit stays clear. A message also passes the RQ gate like every other request.
 
-Queue events come from records as described under Queue operation. The PF also gets an invalidation event on INV_VECTOR each time DONE advances, and a fault event on FAULT_VECTOR each time an entry is logged, when the matching enable is set.
+Queue events come from records as described under Queue operation. The PF also gets an invalidation event on INV_VECTOR each time DONE advances, and a fault event on FAULT_VECTOR each time an entry goes into an empty fault log, when the matching enable is set.
 
 Translation invalidation
 ========================

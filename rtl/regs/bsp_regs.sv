@@ -73,12 +73,13 @@ module bsp_regs
   } cpl_info_t;
 
   typedef struct packed {
-    action_e    action;
-    reg_unit_e  unit;
-    logic       posted;
-    reg_req_t   req;
-    cpl_info_t  cpl;
-    host_addr_t addr;
+    action_e     action;
+    reg_unit_e   unit;
+    logic        posted;
+    reg_req_t    req;
+    cpl_info_t   cpl;
+    func_t       target;
+    logic [15:0] offset;
   } mmio_t;
 
   typedef struct packed {
@@ -123,11 +124,10 @@ module bsp_regs
   endfunction
 
   // Non-posted unless a memory write or a message
-  function automatic logic is_posted(logic [2:0] fmt, logic [4:0] kind);
-    return (kind == TypeMem && fmt[1]) || (kind[4:3] == 2'b10);
+  function automatic logic is_posted(logic with_data, logic [4:0] kind);
+    return (kind == TypeMem && with_data) || (kind[4:3] == 2'b10);
   endfunction
 
-  // ------------------------------------------------------------------
   // Capture
 
   logic       cq_take;
@@ -143,12 +143,17 @@ module bsp_regs
   logic       req_push;
   host_addr_t cq_addr;
   tlp_dw0_t   cq_dw0;
+  logic       cq_np_start;
 
-  assign cq_ready_o = init_done_i && (skip_q || !cap_valid_q || req_in_ready);
-  assign cq_take = cq_valid_i && cq_ready_o;
-  assign cq_take_sop = cq_take && cq_i.sop && !skip_q;
   assign cq_addr = mem_hdr_addr(cq_i.hdr);
   assign cq_dw0 = tlp_dw0_t'(cq_i.hdr[31:0]);
+  assign cq_np_start = cq_valid_i && cq_i.sop && !skip_q && !is_posted(cq_dw0.fmt[1], cq_dw0.kind);
+
+  // Hold back a non-posted request that arrives without a reservation
+  assign cq_ready_o = init_done_i
+                      && (skip_q || ((!cap_valid_q || req_in_ready) && !(cq_np_start && !cq_np_ok_o)));
+  assign cq_take = cq_valid_i && cq_ready_o;
+  assign cq_take_sop = cq_take && cq_i.sop && !skip_q;
 
   // Register the header beat and swallow the rest of a long TLP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,7 +179,6 @@ module bsp_regs
     end
   end
 
-  // ------------------------------------------------------------------
   // Decode
 
   mem_hdr_t   cap_hdr;
@@ -189,6 +193,8 @@ module bsp_regs
   logic       global_reg;
   reg_unit_e  unit;
   logic [12:0] span;
+  logic [1:0] head_gap;
+  logic [1:0] tail_gap;
   mmio_t      decoded;
   logic       unused_decode_bits;
 
@@ -242,23 +248,28 @@ module bsp_regs
   end
 
   // Byte count of the requested bytes
+  assign head_gap = first_offset(cap_hdr.first_be);
+  assign tail_gap = last_gap(cap_hdr.last_be);
+
   always_comb begin
     if (!is_mem) span = 13'd4;
     else if (cap_hdr.dw0.length == 10'd1) span = 13'(single_bytes(cap_hdr.first_be));
     else
-      span = {(cap_hdr.dw0.length == 10'd0), cap_hdr.dw0.length, 2'b00}
-             - 13'(first_offset(cap_hdr.first_be)) - 13'(last_gap(cap_hdr.last_be));
+      span = {(cap_hdr.dw0.length == 10'd0), cap_hdr.dw0.length, 2'b00} - 13'(head_gap)
+             - 13'(tail_gap);
   end
 
-  assign unused_decode_bits = ^{cq_addr[63:6], cq_addr[2:0], cap_hdr.addr_lo, cap_hdr.ph,
-                                cap_hdr.addr_hi, func_block[15:6], func_block[2:0], span[12]};
+  assign unused_decode_bits = ^{cq_dw0[23:0], cq_addr[63:6], cq_addr[2:0], cap_hdr.addr_lo, cap_hdr.ph,
+                                cap_hdr.addr_hi, cap_addr[63:16], func_block[15:6], func_block[2:0],
+                                span[12]};
 
   // Build the queued request
   always_comb begin
     decoded = '0;
-    decoded.posted = is_posted(cap_hdr.dw0.fmt, cap_hdr.dw0.kind);
+    decoded.posted = is_posted(cap_hdr.dw0.fmt[1], cap_hdr.dw0.kind);
     decoded.unit = unit;
-    decoded.addr = cap_addr;
+    decoded.target = cap_func_q;
+    decoded.offset = cap_addr[15:0];
     decoded.cpl.requester = cap_hdr.requester;
     decoded.cpl.tag = cap_hdr.tag;
     decoded.cpl.t9 = cap_hdr.dw0.t9;
@@ -285,7 +296,6 @@ module bsp_regs
     else decoded.action = ACT_UNIT;
   end
 
-  // ------------------------------------------------------------------
   // Request queue
 
   logic  req_out_valid;
@@ -311,7 +321,6 @@ module bsp_regs
     .count_o    (unused_req_count)
   );
 
-  // ------------------------------------------------------------------
   // Apply in arrival order
 
   logic      cur_valid_q;
@@ -355,7 +364,8 @@ module bsp_regs
     if (req_pop) cur_q <= req_head;
   end
 
-  // Drive the register bus
+  // Drive the register bus. Valid stays high when the next request follows an ack at once,
+  // so a unit must treat each ack as the end of exactly one access.
   always_comb begin
     reg_valid_o = '0;
     if (cur_valid_q && cur_q.action == ACT_UNIT) reg_valid_o[cur_q.unit] = 1'b1;
@@ -375,7 +385,7 @@ module bsp_regs
       end
       ACT_GLOBAL: begin
         cc_in.ur = 1'b0;
-        cc_in.data = {30'b0, quota_overcommit_i, init_done_i, BlockId};
+        cc_in.data = {31'b0, quota_overcommit_i, BlockId};
       end
       ACT_EMPTY: cc_in.ur = 1'b0;
       default: cc_in.ur = 1'b1;
@@ -393,15 +403,14 @@ module bsp_regs
       fault_valid_o <= cur_done && cur_q.posted
                        && (cur_q.action == ACT_BAD || (cur_q.action == ACT_UNIT && cur_rsp.err));
       if (cur_done) begin
-        fault_o.func <= cur_q.req.func;
+        fault_o.func <= cur_q.target;
         fault_o.qnum <= '0;
         fault_o.kind <= FK_MMIO;
-        fault_o.addr <= cur_q.addr;
+        fault_o.addr <= HostAddrW'(cur_q.offset);
       end
     end
   end
 
-  // ------------------------------------------------------------------
   // Completions
 
   logic      cc_out_valid;
@@ -460,14 +469,13 @@ module bsp_regs
     end
   end
 
-  // ------------------------------------------------------------------
   // Non-posted credits
 
   logic [NpCountW-1:0] np_count_q;
   logic                np_take;
   logic                cc_take;
 
-  assign np_take = cq_take_sop && !is_posted(cq_dw0.fmt, cq_dw0.kind);
+  assign np_take = cq_take && cq_np_start;
   assign cc_take = cc_valid_o && cc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,28 +483,31 @@ module bsp_regs
     else np_count_q <= np_count_q + NpCountW'(np_take) - NpCountW'(cc_take);
   end
 
-  assign cq_np_ok_o = init_done_i && (np_count_q < NpCountW'(NpCredits));
+  // Leave the credit indication free of init_done_i, so a read waiting since reset is taken in
+  // the first ready cycle
+  assign cq_np_ok_o = (np_count_q < NpCountW'(NpCredits));
 
-  // ------------------------------------------------------------------
   // Checks
 
 `ifndef SYNTHESIS
+  logic bus_waiting;
+  assign bus_waiting = |(reg_valid_o & ~reg_ack_i);
+
   `BSP_ASSERT_STABLE(RegsCqStable, cq_valid_i, cq_ready_o, cq_i)
-  `BSP_ASSERT(RegsNpOnlyWithCredit, cq_valid_i && cq_i.sop && !skip_q && !is_posted(cq_dw0.fmt, cq_dw0.kind)
-                                    |-> cq_np_ok_o)
+  `BSP_ASSERT(RegsNpOnlyWithCredit, np_take |-> cq_np_ok_o)
   `BSP_ASSERT(RegsNpCountBound, np_count_q <= NpCountW'(NpCredits))
   `BSP_ASSERT(RegsNpCountNoUnderflow, cc_take |-> np_count_q != '0)
   `BSP_ASSERT(RegsCcNeverFull, cc_push |-> cc_in_ready)
   `BSP_ASSERT(RegsNoTransferBeforeInit, !init_done_i |-> !cq_ready_o && !cc_valid_o)
   `BSP_ASSERT(RegsBusOneHot, $onehot0(reg_valid_o))
-  `BSP_ASSERT(RegsBusHold, |(reg_valid_o & ~reg_ack_i) |=> reg_valid_o == $past(reg_valid_o)
-                                                         && $stable(reg_req_o))
+  `BSP_ASSERT(RegsBusHold, bus_waiting |=> $stable(reg_valid_o) && $stable(reg_req_o))
   `BSP_ASSERT(RegsAckWithValid, (reg_ack_i & ~reg_valid_o) == '0)
   `BSP_ASSERT(RegsOneInFlight, cur_valid_q && !cur_done |-> !req_pop)
   `BSP_ASSERT_STABLE(RegsCcStable, cc_valid_o, cc_ready_i, {cc_hdr_o, cc_func_o, cc_dw_en_o})
   `BSP_ASSERT_KNOWN(RegsCqReadyKnown, cq_ready_o)
   `BSP_ASSERT_KNOWN(RegsBusValidKnown, reg_valid_o)
   `BSP_COVER(RegsCoverNpFull, !cq_np_ok_o && init_done_i)
+  `BSP_COVER(RegsCoverNpHeld, cq_np_start && !cq_np_ok_o)
 `endif
 
 endmodule
