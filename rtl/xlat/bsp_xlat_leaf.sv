@@ -1,0 +1,223 @@
+// 4 KiB leaf cache
+
+`include "bsp_assert.svh"
+
+module bsp_xlat_leaf
+  import bsp_pkg::*;
+  import bsp_xlat_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // First stage: read the set
+    input logic  read_i,
+    input func_t func_i,
+    input page_t page_i,
+
+    // Third stage: result and commit
+    output logic        hit_o,
+    output leaf_entry_t hit_entry_o,
+    input  logic        fill_i,
+    input  ppn_t        fill_ppn_i,
+    input  logic        fill_read_i,
+    input  logic        fill_write_i,
+    input  logic        sweep_i,
+    input  inv_scope_t  scope_i,
+
+    input cap_t [NumFunc-1:0] cap_i
+);
+
+  typedef logic [Leaf4kWays-1:0] way_mask_t;
+  typedef logic [WayW-1:0] way_t;
+
+  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] valid_q;
+  logic [NumFunc-1:0][LeafCountW-1:0] count_q;
+  logic [NumFunc-1:0][LeafCountW-1:0] count_d;
+  func_mask_t at_cap_q;
+  way_t rotate_q;
+
+  logic p2_read_q;
+  func_t p2_func_q;
+  page_t p2_page_q;
+  way_mask_t p2_valid_q;
+
+  logic p3_read_q;
+  func_t p3_func_q;
+  page_t p3_page_q;
+  way_mask_t p3_valid_q, p3_hit_q, p3_own_q, p3_clear_q;
+  leaf_entry_t [Leaf4kWays-1:0] p3_way_q;
+
+  leaf_entry_t [Leaf4kWays-1:0] way_data;
+  way_mask_t hit, own, clear;
+  set_t read_set, p3_set;
+  vtag_t p2_vtag, p3_vtag;
+
+  way_mask_t victim_mask, hit_pick, own_pick, free_pick, removed;
+  logic fill_write, added;
+  leaf_entry_t fill_entry;
+
+  assign read_set = page_i[SetW-1:0];
+  assign p2_vtag  = p2_page_q[PageW-1:SetW];
+  assign p3_set   = p3_page_q[SetW-1:0];
+  assign p3_vtag  = p3_page_q[PageW-1:SetW];
+
+  // Hold tags and data in one RAM per way
+  for (genvar w = 0; w < Leaf4kWays; w++) begin : g_way
+    bsp_ram_1r1w #(
+        .Width($bits(leaf_entry_t)),
+        .Depth(Leaf4kSets)
+    ) u_ram (
+        .clk_i,
+        .rd_en_i  (read_i),
+        .rd_addr_i(read_set),
+        .rd_data_o(way_data[w]),
+        .wr_en_i  (fill_write && victim_mask[w]),
+        .wr_addr_i(p3_set),
+        .wr_data_i(fill_entry)
+    );
+  end
+
+  // Snapshot valid bits with the RAM read, so both show the same moment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_read_q  <= 1'b0;
+      p2_func_q  <= '0;
+      p2_page_q  <= '0;
+      p2_valid_q <= '0;
+    end else begin
+      p2_read_q  <= read_i;
+      p2_func_q  <= func_i;
+      p2_page_q  <= page_i;
+      p2_valid_q <= valid_q[read_set];
+    end
+  end
+
+  // Compare tags of all ways
+  always_comb begin
+    for (int unsigned w = 0; w < Leaf4kWays; w++) begin
+      page_t way_page;
+      way_page = {way_data[w].vtag, p2_page_q[SetW-1:0]};
+      hit[w] = p2_valid_q[w] && way_data[w].func == p2_func_q && way_data[w].vtag == p2_vtag;
+      own[w] = p2_valid_q[w] && way_data[w].func == p2_func_q;
+      clear[w] = p2_valid_q[w] && scope_i.mask[way_data[w].func] &&
+          page_in_range(scope_i.range, scope_i.first, scope_i.last, way_page);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_read_q  <= 1'b0;
+      p3_func_q  <= '0;
+      p3_page_q  <= '0;
+      p3_valid_q <= '0;
+      p3_hit_q   <= '0;
+      p3_own_q   <= '0;
+      p3_clear_q <= '0;
+      p3_way_q   <= '0;
+    end else begin
+      p3_read_q  <= p2_read_q;
+      p3_func_q  <= p2_func_q;
+      p3_page_q  <= p2_page_q;
+      p3_valid_q <= p2_valid_q;
+      p3_hit_q   <= p2_read_q ? hit : '0;
+      p3_own_q   <= own;
+      p3_clear_q <= clear;
+      p3_way_q   <= way_data;
+    end
+  end
+
+  // Return the hit way
+  always_comb begin
+    hit_pick = '0;
+    for (int w = Leaf4kWays - 1; w >= 0; w--) begin
+      if (p3_hit_q[w]) hit_pick = way_mask_t'(1) << w;
+    end
+    hit_entry_o = '0;
+    for (int unsigned w = 0; w < Leaf4kWays; w++) begin
+      if (hit_pick[w]) hit_entry_o = p3_way_q[w];
+    end
+  end
+
+  assign hit_o = p3_hit_q != '0;
+
+  // Choose where a fill goes: its own key, else an own way at the cap, else a free or rotating way
+  assign own_pick = pick_rotated(p3_own_q, rotate_q);
+
+  always_comb begin
+    free_pick = '0;
+    for (int w = Leaf4kWays - 1; w >= 0; w--) begin
+      if (!p3_valid_q[w]) free_pick = way_mask_t'(1) << w;
+    end
+  end
+
+  always_comb begin
+    fill_write = fill_i;
+    if (p3_hit_q != '0) begin
+      victim_mask = hit_pick;
+    end else if (at_cap_q[p3_func_q]) begin
+      victim_mask = own_pick;
+      fill_write  = fill_i && p3_own_q != '0;
+    end else if (p3_valid_q != '1) begin
+      victim_mask = free_pick;
+    end else begin
+      victim_mask = way_mask_t'(1) << rotate_q;
+    end
+  end
+
+  assign fill_entry = '{
+          func: p3_func_q,
+          vtag: p3_vtag,
+          ppn: fill_ppn_i,
+          read: fill_read_i,
+          write: fill_write_i
+      };
+
+  // Update valid bits
+  assign added = fill_write && p3_hit_q == '0;
+  assign removed = sweep_i ? p3_clear_q : (added ? victim_mask & p3_valid_q : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      rotate_q <= '0;
+    end else begin
+      if (sweep_i) valid_q[p3_set] <= valid_q[p3_set] & ~p3_clear_q;
+      else if (fill_write) valid_q[p3_set] <= valid_q[p3_set] | victim_mask;
+      rotate_q <= rotate_q + 1'b1;
+    end
+  end
+
+  // Count entries per function
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      count_d[f] = count_q[f];
+      if (added && p3_func_q == func_t'(f)) count_d[f] += 1'b1;
+      for (int unsigned w = 0; w < Leaf4kWays; w++) begin
+        if (removed[w] && p3_way_q[w].func == func_t'(f)) count_d[f] -= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q  <= '0;
+      at_cap_q <= '0;
+    end else begin
+      count_q <= count_d;
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        at_cap_q[f] <= cap_i[f] != '0 && count_d[f] >= LeafCountW'(cap_i[f]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  `BSP_ASSERT(LeafHitOwnFunc, hit_o |-> hit_entry_o.func == p3_func_q)
+  `BSP_ASSERT(LeafOneHit, $countones(p3_hit_q) <= 1)
+  `BSP_ASSERT(LeafFillOrSweep, !(fill_i && sweep_i))
+  `BSP_ASSERT(LeafCommitAfterRead, (fill_i || sweep_i) |-> p3_read_q)
+  `BSP_ASSERT(
+      LeafCapKept,
+      fill_write && at_cap_q[p3_func_q] && p3_hit_q == '0 |-> (victim_mask & p3_own_q) != '0)
+`endif
+
+endmodule

@@ -1,0 +1,573 @@
+// Translation lookup pipeline
+
+`include "bsp_assert.svh"
+
+module bsp_xlat_lookup
+  import bsp_pkg::*;
+  import bsp_xlat_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // Clients
+    input  logic      [NumXlatClient-1:0] req_valid_i,
+    output logic      [NumXlatClient-1:0] req_ready_o,
+    input  xlat_req_t [NumXlatClient-1:0] req_i,
+    output logic      [NumXlatClient-1:0] rsp_valid_o,
+    output xlat_rsp_t [NumXlatClient-1:0] rsp_o,
+
+    // Per-function settings
+    input func_mask_t               bypass_i,
+    input ppn_t       [NumFunc-1:0] root_i,
+    input cap_t       [NumFunc-1:0] cap_leaf_i,
+
+    // Epochs and invalidation
+    input  func_mask_t epoch_i,
+    input  func_mask_t flip_i,
+    input  logic       mark_i,
+    input  inv_scope_t scope_i,
+    input  logic       sweep_valid_i,
+    input  set_t       sweep_set_i,
+    output logic       sweep_ready_o,
+    output logic       sweep_busy_o,
+
+    // Leaf fills from the walkers
+    input  logic       leaf_fill_valid_i,
+    output logic       leaf_fill_ready_o,
+    input  leaf_fill_t leaf_fill_i,
+    output logic       leaf_fill_done_o,
+    output walker_t    leaf_fill_done_walker_o,
+
+    // Walkers
+    input  walker_mask_t                 walker_free_i,
+    input  walker_mask_t                 walker_mergeable_i,
+    input  walker_mask_t                 walker_done_i,
+    input  walker_mask_t                 walker_retry_i,
+    input  walker_mask_t                 walker_fill_ok_i,
+    input  func_t        [NumWalker-1:0] walker_func_i,
+    input  page_t        [NumWalker-1:0] walker_page_i,
+    input  walk_result_t [NumWalker-1:0] walker_result_i,
+    output walker_mask_t                 walker_refs_o,
+    output logic                         start_valid_o,
+    output walk_start_t                  start_o,
+
+    // Associative caches
+    output func_t                        assoc_func_o,
+    output logic         [AssocTagW-1:0] assoc_tag_o,
+    // Keys were compared inside the caches; only the kind and the data are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                         large_hit_i,
+    input  assoc_entry_t                 large_i,
+    input  logic                         upper_hit_i,
+    input  assoc_entry_t                 upper_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Faults
+    output logic   fault_valid_o,
+    output fault_t fault_o
+);
+
+  localparam int unsigned ClientW = $clog2(NumXlatClient);
+
+  typedef logic [NumLookupSlot-1:0] slot_mask_t;
+  typedef logic [ClientW-1:0] client_t;
+
+  typedef enum logic [1:0] {
+    OP_LOOKUP,
+    OP_RESPOND,
+    OP_FILL,
+    OP_SWEEP
+  } op_kind_e;
+
+  typedef enum logic [2:0] {
+    SL_FREE,
+    SL_PIPE,
+    SL_ATTACHED,
+    SL_WAITING,
+    SL_RESPONDING
+  } slot_state_e;
+
+  typedef struct packed {
+    logic valid;
+    op_kind_e kind;
+    lookup_slot_t slot;
+    client_t client;
+    logic [XlatIdW-1:0] id;
+    func_t func;
+    host_addr_t iova;
+    logic write;
+    logic epoch;
+    logic stale;
+    logic bypass;
+    walker_t walker;
+    logic last;
+    ppn_t ppn;
+    logic fill_read;
+    logic fill_write;
+  } op_t;
+
+  typedef struct packed {
+    client_t client;
+    logic [XlatIdW-1:0] id;
+    func_t func;
+    host_addr_t iova;
+    logic write;
+  } slot_t;
+
+  // Slots
+  slot_state_e [NumLookupSlot-1:0] slot_state_q;
+  walker_t [NumLookupSlot-1:0] slot_walker_q;
+  slot_t [NumLookupSlot-1:0] slot_q;
+
+  // Pipeline
+  op_t p1_q, p2_q, p3_q;
+  walker_mask_t p3_merge_q;
+  ppn_t p3_root_q;
+  client_t client_pointer_q;
+
+  // Outputs
+  logic [NumXlatClient-1:0] rsp_valid_q;
+  xlat_rsp_t rsp_q;
+  logic fault_valid_q;
+  fault_t fault_q;
+
+  slot_mask_t respond_ready, waiting, free_slot;
+  lookup_slot_t respond_slot, replay_slot, replay_after, free_index, replay_pointer_q;
+  logic respond_any, replay_any, free_any;
+  logic take_respond, take_sweep, take_fill, take_replay, take_client;
+  client_t client_pick;
+  logic client_any;
+  op_t p0_op;
+  func_mask_t epoch_next;
+  set_t p1_set, p2_set, fill_set;
+  logic p1_modifies, p2_modifies;
+  logic sweep_blocked, fill_blocked;
+  walker_mask_t merge_match;
+
+  logic leaf_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The tag of a hit entry was compared in the cache
+  leaf_entry_t leaf_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic stale_now, epoch_ok, range_fault;
+  walker_mask_t merge_now;
+  walker_t merge_index, free_walker;
+  logic respond, attach, wait_walker, start;
+  walker_t attach_walker;
+  xlat_rsp_t rsp;
+  walk_result_t result;
+  logic found, found_read, found_write;
+  leaf_size_e found_size;
+  ppn_t found_ppn;
+
+  assign epoch_next = epoch_i ^ flip_i;
+
+  function automatic xlat_leaf_t make_leaf(func_t func, leaf_size_e size,
+                                           logic [HostAddrW-1:PageShift] va_page, ppn_t ppn,
+                                           logic read, logic write, logic epoch);
+    xlat_leaf_t leaf;
+    leaf.func = func;
+    leaf.size = size;
+    leaf.read = read;
+    leaf.write = write;
+    leaf.epoch = epoch;
+    leaf.va_page = va_page;
+    leaf.pa_page = {{(HostAddrW - PhysAddrW) {1'b0}}, ppn};
+    unique case (size)
+      LEAF_2M: leaf.va_page[PageShift+LevelIndexW-1:PageShift] = '0;
+      LEAF_1G: leaf.va_page[PageShift+AssocTagW-1:PageShift] = '0;
+      LEAF_BYPASS: leaf.pa_page = va_page;
+      default: ;
+    endcase
+    return leaf;
+  endfunction
+
+  // Find slots that need the pipeline
+  always_comb begin
+    for (int unsigned s = 0; s < NumLookupSlot; s++) begin
+      respond_ready[s] = slot_state_q[s] == SL_ATTACHED && walker_done_i[slot_walker_q[s]];
+      waiting[s] = slot_state_q[s] == SL_WAITING;
+      free_slot[s] = slot_state_q[s] == SL_FREE;
+    end
+  end
+
+  always_comb begin
+    respond_slot = '0;
+    replay_slot  = '0;
+    free_index   = '0;
+    replay_after = '0;
+    for (int s = NumLookupSlot - 1; s >= 0; s--) begin
+      if (respond_ready[s]) respond_slot = lookup_slot_t'(s);
+      if (waiting[s]) replay_slot = lookup_slot_t'(s);
+      if (waiting[s] && lookup_slot_t'(s) >= replay_pointer_q) replay_after = lookup_slot_t'(s);
+      if (free_slot[s]) free_index = lookup_slot_t'(s);
+    end
+    if ((waiting & ~((slot_mask_t'(1) << replay_pointer_q) - 1'b1)) != '0) begin
+      replay_slot = replay_after;
+    end
+    respond_any = respond_ready != '0;
+    replay_any = waiting != '0 && walker_free_i != '0;
+    free_any = free_slot != '0;
+  end
+
+  // Pick a client, round robin
+  always_comb begin
+    client_pick = '0;
+    client_any  = 1'b0;
+    for (int unsigned i = 0; i < NumXlatClient; i++) begin
+      client_t candidate;
+      candidate = (int'(client_pointer_q) + i >= NumXlatClient)
+                ? client_t'(int'(client_pointer_q) + i - NumXlatClient)
+                : client_t'(int'(client_pointer_q) + i);
+      if (!client_any && req_valid_i[candidate]) begin
+        client_pick = candidate;
+        client_any  = 1'b1;
+      end
+    end
+  end
+
+  // Hold a fill or sweep while another one to its set is in the next two stages, because its
+  // RAM read would not see that write
+  assign p1_set = p1_q.iova[PageShift+:SetW];
+  assign p2_set = p2_q.iova[PageShift+:SetW];
+  assign p1_modifies = p1_q.valid && (p1_q.kind == OP_FILL || p1_q.kind == OP_SWEEP);
+  assign p2_modifies = p2_q.valid && (p2_q.kind == OP_FILL || p2_q.kind == OP_SWEEP);
+  assign fill_set = leaf_fill_i.page[SetW-1:0];
+  assign sweep_blocked = (p1_modifies && p1_set == sweep_set_i)
+                      || (p2_modifies && p2_set == sweep_set_i);
+  assign fill_blocked = (p1_modifies && p1_set == fill_set) || (p2_modifies && p2_set == fill_set);
+
+  // Choose one operation per cycle
+  assign take_respond = respond_any;
+  assign take_sweep = !take_respond && sweep_valid_i && !sweep_blocked;
+  assign take_fill = !take_respond && !take_sweep && leaf_fill_valid_i && !fill_blocked;
+  assign take_replay = !take_respond && !take_sweep && !take_fill && replay_any;
+  assign take_client = !take_respond && !take_sweep && !take_fill && !take_replay && enable_i
+                    && client_any && free_any;
+
+  always_comb begin
+    p0_op = '0;
+    p0_op.valid = take_respond || take_sweep || take_fill || take_replay || take_client;
+    if (take_respond) begin
+      p0_op.kind   = OP_RESPOND;
+      p0_op.slot   = respond_slot;
+      p0_op.walker = slot_walker_q[respond_slot];
+    end else if (take_sweep) begin
+      p0_op.kind = OP_SWEEP;
+      p0_op.iova[PageShift+:SetW] = sweep_set_i;
+    end else if (take_fill) begin
+      p0_op.kind = OP_FILL;
+      p0_op.walker = leaf_fill_i.walker;
+      p0_op.last = leaf_fill_i.last;
+      p0_op.func = leaf_fill_i.func;
+      p0_op.iova[IovaW-1:PageShift] = leaf_fill_i.page;
+      p0_op.ppn = leaf_fill_i.ppn;
+      p0_op.fill_read = leaf_fill_i.read;
+      p0_op.fill_write = leaf_fill_i.write;
+    end else begin
+      p0_op.kind = OP_LOOKUP;
+      p0_op.slot = take_replay ? replay_slot : free_index;
+    end
+    if (take_respond || take_replay) begin
+      p0_op.client = slot_q[p0_op.slot].client;
+      p0_op.id = slot_q[p0_op.slot].id;
+      p0_op.func = slot_q[p0_op.slot].func;
+      p0_op.iova = slot_q[p0_op.slot].iova;
+      p0_op.write = slot_q[p0_op.slot].write;
+    end else if (take_client) begin
+      p0_op.client = client_pick;
+      p0_op.id = req_i[client_pick].id;
+      p0_op.func = req_i[client_pick].func;
+      p0_op.iova = req_i[client_pick].iova;
+      p0_op.write = req_i[client_pick].write;
+    end
+  end
+
+  always_comb begin
+    req_ready_o = '0;
+    if (take_client) req_ready_o[client_pick] = 1'b1;
+  end
+
+  assign sweep_ready_o = take_sweep;
+  assign leaf_fill_ready_o = take_fill;
+
+  // Look up the caches
+  bsp_xlat_leaf u_leaf (
+      .clk_i,
+      .rst_ni,
+      .read_i      (p1_q.valid && p1_q.kind != OP_RESPOND),
+      .func_i      (p1_q.func),
+      .page_i      (p1_q.iova[IovaW-1:PageShift]),
+      .hit_o       (leaf_hit),
+      .hit_entry_o (leaf_entry),
+      .fill_i      (p3_q.valid && p3_q.kind == OP_FILL && walker_fill_ok_i[p3_q.walker]),
+      .fill_ppn_i  (p3_q.ppn),
+      .fill_read_i (p3_q.fill_read),
+      .fill_write_i(p3_q.fill_write),
+      .sweep_i     (p3_q.valid && p3_q.kind == OP_SWEEP),
+      .scope_i,
+      .cap_i       (cap_leaf_i)
+  );
+
+  assign assoc_func_o = p1_q.func;
+  assign assoc_tag_o  = p1_q.iova[IovaW-1:PageShift+LevelIndexW];
+
+  // Compare with walkers in flight
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalker; w++) begin
+      merge_match[w] = walker_mergeable_i[w] && walker_func_i[w] == p2_q.func
+                    && walker_page_i[w] == p2_q.iova[IovaW-1:PageShift];
+    end
+  end
+
+  // Advance the pipeline; an invalidation mark makes lookups in flight retry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      p3_q <= '0;
+      p3_merge_q <= '0;
+      p3_root_q <= '0;
+      client_pointer_q <= '0;
+      replay_pointer_q <= '0;
+    end else begin
+      if (take_replay) replay_pointer_q <= replay_slot + 1'b1;
+      p1_q <= p0_op;
+      p2_q <= p1_q;
+      p3_q <= p2_q;
+      p2_q.epoch <= epoch_i[p1_q.func];
+      p2_q.bypass <= bypass_i[p1_q.func];
+      if (mark_i && scope_i.mask[p1_q.func]) p2_q.stale <= 1'b1;
+      if (mark_i && scope_i.mask[p2_q.func]) p3_q.stale <= 1'b1;
+      p3_merge_q <= merge_match;
+      p3_root_q  <= root_i[p2_q.func];
+      if (take_client) begin
+        client_pointer_q <= (int'(client_pick) == NumXlatClient - 1) ? '0 : client_pick + 1'b1;
+      end
+    end
+  end
+
+  // Decide a lookup
+  assign stale_now = p3_q.stale || (mark_i && scope_i.mask[p3_q.func]);
+  assign epoch_ok = p3_q.epoch == epoch_next[p3_q.func];
+  assign range_fault = p3_q.iova[HostAddrW-1:IovaW] != '0;
+  assign merge_now = p3_merge_q & walker_mergeable_i;
+
+  always_comb begin
+    merge_index = '0;
+    free_walker = '0;
+    for (int w = NumWalker - 1; w >= 0; w--) begin
+      if (merge_now[w]) merge_index = walker_t'(w);
+      if (walker_free_i[w]) free_walker = walker_t'(w);
+    end
+  end
+
+  assign result = walker_result_i[p3_q.walker];
+
+  always_comb begin
+    respond = 1'b0;
+    attach = 1'b0;
+    wait_walker = 1'b0;
+    start = 1'b0;
+    attach_walker = '0;
+    found = 1'b0;
+    found_size = LEAF_4K;
+    found_ppn = '0;
+    found_read = 1'b0;
+    found_write = 1'b0;
+    rsp = '0;
+    rsp.id = p3_q.id;
+    rsp.fault = XF_NONE;
+    if (p3_q.valid && p3_q.kind == OP_LOOKUP) begin
+      respond = 1'b1;
+      if (stale_now || !epoch_ok) begin
+        rsp.retry = 1'b1;
+      end else if (p3_q.bypass) begin
+        found = 1'b1;
+        found_size = LEAF_BYPASS;
+        found_read = 1'b1;
+        found_write = 1'b1;
+      end else if (range_fault) begin
+        rsp.fault = XF_RANGE;
+      end else if (leaf_hit) begin
+        found = 1'b1;
+        found_ppn = leaf_entry.ppn;
+        found_read = leaf_entry.read;
+        found_write = leaf_entry.write;
+      end else if (large_hit_i) begin
+        found = 1'b1;
+        found_size = large_i.coarse ? LEAF_1G : LEAF_2M;
+        found_ppn = large_i.ppn;
+        found_read = large_i.read;
+        found_write = large_i.write;
+      end else begin
+        respond = 1'b0;
+        if (merge_now != '0) begin
+          attach = 1'b1;
+          attach_walker = merge_index;
+        end else if (walker_free_i != '0) begin
+          attach = 1'b1;
+          start = 1'b1;
+          attach_walker = free_walker;
+        end else begin
+          wait_walker = 1'b1;
+        end
+      end
+    end else if (p3_q.valid && p3_q.kind == OP_RESPOND) begin
+      respond = 1'b1;
+      if (walker_retry_i[p3_q.walker] || !epoch_ok) begin
+        rsp.retry = 1'b1;
+      end else if (result.fault != XF_NONE) begin
+        rsp.fault = result.fault;
+      end else begin
+        found = 1'b1;
+        found_size = result.size;
+        found_ppn = result.ppn;
+        found_read = result.read;
+        found_write = result.write;
+      end
+    end
+
+    // Form the leaf and check the permission the client needs
+    rsp.leaf = make_leaf(
+      p3_q.func,
+      found_size,
+      p3_q.iova[HostAddrW-1:PageShift],
+      found_ppn,
+      found_read,
+      found_write,
+      p3_q.epoch
+    );
+    if (found && !(p3_q.write ? found_write : found_read)) rsp.fault = XF_PERMISSION;
+  end
+
+  // Start a walker at the deepest cached level
+  always_comb begin
+    start_o = '0;
+    start_o.walker = free_walker;
+    start_o.func = p3_q.func;
+    start_o.page = p3_q.iova[IovaW-1:PageShift];
+    start_o.epoch = p3_q.epoch;
+    if (upper_hit_i && !upper_i.coarse) begin
+      start_o.level = LVL_BOTTOM;
+      start_o.table_ppn = upper_i.ppn;
+    end else if (upper_hit_i) begin
+      start_o.level = LVL_MIDDLE;
+      start_o.table_ppn = upper_i.ppn;
+    end else begin
+      start_o.level = LVL_TOP;
+      start_o.table_ppn = p3_root_q;
+    end
+  end
+
+  assign start_valid_o = start;
+
+  // Track slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_state_q <= '{default: SL_FREE};
+      slot_walker_q <= '0;
+      slot_q <= '0;
+    end else begin
+      if (take_client) begin
+        slot_state_q[free_index] <= SL_PIPE;
+        slot_q[free_index] <= '{
+            client: client_pick,
+            id: req_i[client_pick].id,
+            func: req_i[client_pick].func,
+            iova: req_i[client_pick].iova,
+            write: req_i[client_pick].write
+        };
+      end
+      if (take_replay) slot_state_q[replay_slot] <= SL_PIPE;
+      if (take_respond) slot_state_q[respond_slot] <= SL_RESPONDING;
+      if (respond) slot_state_q[p3_q.slot] <= SL_FREE;
+      if (attach) begin
+        slot_state_q[p3_q.slot]  <= SL_ATTACHED;
+        slot_walker_q[p3_q.slot] <= attach_walker;
+      end
+      if (wait_walker) slot_state_q[p3_q.slot] <= SL_WAITING;
+    end
+  end
+
+  always_comb begin
+    walker_refs_o = '0;
+    for (int unsigned s = 0; s < NumLookupSlot; s++) begin
+      if (slot_state_q[s] == SL_ATTACHED || slot_state_q[s] == SL_RESPONDING) begin
+        walker_refs_o[slot_walker_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  // Register responses and faults
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+      rsp_q <= '0;
+      fault_valid_q <= 1'b0;
+      fault_q <= '0;
+    end else begin
+      rsp_valid_q <= '0;
+      if (respond) begin
+        rsp_valid_q[p3_q.client] <= 1'b1;
+        rsp_q <= rsp;
+      end
+      fault_valid_q <= respond && rsp.fault != XF_NONE;
+      fault_q.func  <= p3_q.func;
+      fault_q.qnum  <= '0;
+      fault_q.kind  <= FK_XLAT;
+      fault_q.addr  <= p3_q.iova;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = {NumXlatClient{rsp_q}};
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+
+  assign leaf_fill_done_o = p3_q.valid && p3_q.kind == OP_FILL && p3_q.last;
+  assign leaf_fill_done_walker_o = p3_q.walker;
+  assign sweep_busy_o = (p1_q.valid && p1_q.kind == OP_SWEEP)
+                     || (p2_q.valid && p2_q.kind == OP_SWEEP)
+                     || (p3_q.valid && p3_q.kind == OP_SWEEP);
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NumXlatClient; c++) begin : g_client
+    `BSP_ASSERT_STABLE(LookupReqStable, req_valid_i[c], req_ready_o[c], req_i[c])
+  end
+  `BSP_ASSERT(LookupOneResponse, $countones(rsp_valid_q) <= 1)
+
+  // Every accepted request holds one slot until its one response
+  int unsigned accepted_total, answered_total, slots_busy;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_total <= 0;
+      answered_total <= 0;
+    end else begin
+      accepted_total <= accepted_total + int'(take_client);
+      answered_total <= answered_total + int'(respond);
+    end
+  end
+  always_comb begin
+    slots_busy = 0;
+    for (int unsigned s = 0; s < NumLookupSlot; s++) slots_busy += int'(slot_state_q[s] != SL_FREE);
+  end
+  `BSP_ASSERT(LookupSlotsMatchRequests, slots_busy == accepted_total - answered_total)
+  `BSP_ASSERT(LookupSlotFree, take_client |-> slot_state_q[free_index] == SL_FREE)
+  `BSP_ASSERT(LookupSlotInPipe,
+              p3_q.valid && p3_q.kind == OP_LOOKUP |-> slot_state_q[p3_q.slot] == SL_PIPE)
+  `BSP_ASSERT(LookupSlotResponding,
+              p3_q.valid && p3_q.kind == OP_RESPOND |-> slot_state_q[p3_q.slot] == SL_RESPONDING)
+  `BSP_ASSERT(LookupRespondDone,
+              p3_q.valid && p3_q.kind == OP_RESPOND |-> walker_done_i[p3_q.walker])
+  `BSP_ASSERT(LookupAttachLive, attach |-> walker_mergeable_i[attach_walker] || start)
+  `BSP_ASSERT(LookupHitOwnFunc,
+              p3_q.valid && p3_q.kind == OP_LOOKUP && leaf_hit |-> leaf_entry.func == p3_q.func)
+  `BSP_ASSERT(LookupLargeOwnFunc,
+              p3_q.valid && p3_q.kind == OP_LOOKUP && large_hit_i |-> large_i.func == p3_q.func)
+  `BSP_ASSERT(LookupStaleNoStart, start |-> !stale_now && epoch_ok)
+  `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
+`endif
+
+endmodule

@@ -1,0 +1,162 @@
+// Translation unit types
+
+package bsp_xlat_pkg;
+
+  import bsp_pkg::*;
+
+  // Sizes
+  localparam int unsigned PageW = IovaW - PageShift;
+  localparam int unsigned PpnW = PhysAddrW - PageShift;
+  localparam int unsigned SetW = $clog2(Leaf4kSets);
+  localparam int unsigned WayW = $clog2(Leaf4kWays);
+  localparam int unsigned VtagW = PageW - SetW;
+  localparam int unsigned LevelIndexW = 9;
+  localparam int unsigned AssocTagW = 2 * LevelIndexW;
+  localparam int unsigned CapW = 8;
+  localparam int unsigned NumLookupSlot = 32;
+  localparam int unsigned LookupSlotW = $clog2(NumLookupSlot);
+  localparam int unsigned LeafCountW = $clog2(Leaf4kSets * Leaf4kWays + 1);
+  localparam int unsigned GroupEntries = 8;
+  localparam int unsigned GroupIndexW = $clog2(GroupEntries);
+
+  typedef logic [PageW-1:0] page_t;
+  typedef logic [PpnW-1:0] ppn_t;
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [VtagW-1:0] vtag_t;
+  typedef logic [CapW-1:0] cap_t;
+  typedef logic [LookupSlotW-1:0] lookup_slot_t;
+  typedef logic [NumWalker-1:0] walker_mask_t;
+
+  // Per-function translation control (MfXlatCtrl)
+  typedef struct packed {
+    cap_t cap_upper;
+    cap_t cap_large;
+    cap_t cap_leaf;
+    logic bypass;
+  } xlat_ctrl_t;
+
+  // Queued PF invalidation command
+  typedef struct packed {
+    inv_scope_e scope;
+    func_t func;
+    logic [15:0] pages_minus_one;
+    page_t first;
+  } inv_cmd_t;
+
+  // Functions and pages touched by an invalidation
+  typedef struct packed {
+    func_mask_t mask;
+    logic range;
+    page_t first;
+    page_t last;
+  } inv_scope_t;
+
+  // Walk levels, top first
+  typedef enum logic [1:0] {
+    LVL_BOTTOM = 2'd0,
+    LVL_MIDDLE = 2'd1,
+    LVL_TOP = 2'd2
+  } walk_level_e;
+
+  // Large leaf or table pointer; coarse entries are keyed by IOVA [38:30], fine ones by [38:21]
+  typedef struct packed {
+    func_t func;
+    logic coarse;
+    logic [AssocTagW-1:0] tag;
+    ppn_t ppn;
+    logic read;
+    logic write;
+  } assoc_entry_t;
+
+  typedef struct packed {
+    logic epoch;
+    assoc_entry_t entry;
+  } assoc_fill_t;
+
+  // 4 KiB leaf as stored in one way
+  typedef struct packed {
+    func_t func;
+    vtag_t vtag;
+    ppn_t  ppn;
+    logic  read;
+    logic  write;
+  } leaf_entry_t;
+
+  // One 4 KiB fill taken from a bottom-level group
+  typedef struct packed {
+    walker_t walker;
+    logic last;
+    func_t func;
+    page_t page;
+    ppn_t ppn;
+    logic read;
+    logic write;
+  } leaf_fill_t;
+
+  // Bottom-level group waiting to be filled
+  typedef struct packed {
+    walker_t walker;
+    func_t func;
+    logic [PageW-1:GroupIndexW] base;
+    logic [GroupEntries-1:0] usable;
+    ppn_t [GroupEntries-1:0] ppn;
+    logic [GroupEntries-1:0] read;
+    logic [GroupEntries-1:0] write;
+  } leaf_group_t;
+
+  // Walker start, chosen by the lookup pipeline
+  typedef struct packed {
+    walker_t walker;
+    func_t func;
+    page_t page;
+    walk_level_e level;
+    ppn_t table_ppn;
+    logic epoch;
+  } walk_start_t;
+
+  // Outcome of a finished walk
+  typedef struct packed {
+    xlat_fault_e fault;
+    leaf_size_e size;
+    ppn_t ppn;
+    logic read;
+    logic write;
+  } walk_result_t;
+
+  // Test a page against an invalidation range
+  function automatic logic page_in_range(logic range, page_t first, page_t last, page_t page);
+    return !range || (page >= first && page <= last);
+  endfunction
+
+  // Test an associative entry against an invalidation scope
+  function automatic logic assoc_in_scope(inv_scope_t scope, func_t func, logic coarse,
+                                          logic [AssocTagW-1:0] tag);
+    logic overlap;
+    if (coarse) begin
+      overlap = tag[AssocTagW-1:LevelIndexW] >= scope.first[PageW-1:AssocTagW]
+             && tag[AssocTagW-1:LevelIndexW] <= scope.last[PageW-1:AssocTagW];
+    end else begin
+      overlap = tag >= scope.first[PageW-1:LevelIndexW] && tag <= scope.last[PageW-1:LevelIndexW];
+    end
+    return scope.mask[func] && (!scope.range || overlap);
+  endfunction
+
+  // Pick the first set bit at or after start, wrapping
+  function automatic logic [GroupEntries-1:0] pick_rotated(logic [GroupEntries-1:0] bits,
+                                                           logic [GroupIndexW-1:0] start);
+    logic [GroupEntries-1:0] result;
+    logic [GroupIndexW-1:0] index;
+    logic found;
+    result = '0;
+    found  = 1'b0;
+    for (int unsigned i = 0; i < GroupEntries; i++) begin
+      index = start + GroupIndexW'(i);
+      if (bits[index] && !found) begin
+        result[index] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+endpackage
