@@ -1,0 +1,219 @@
+// Tag and line quotas
+
+`include "bsp_assert.svh"
+
+module bsp_sched_quota
+  import bsp_pkg::*;
+  import bsp_sched_pkg::*;
+#(
+    parameter int unsigned NumRelease = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_min_i,
+    input logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_max_i,
+    input logic [   NumFunc-1:0][LineQuotaW-1:0] line_min_i,
+    input logic [   NumFunc-1:0][LineQuotaW-1:0] line_max_i,
+    input logic [ TagCountW-1:0]                 tag_shared_i,
+    input logic [LineCountW-1:0]                 line_shared_i,
+
+    // Lines of each function's next read
+    input logic [NumFunc-1:0][ReqLinesW-1:0] need_lines_i,
+
+    // Grant from the read pick
+    input logic       grant_valid_i,
+    input func_mask_t grant_onehot_i,
+
+    // Returns
+    input logic           [NumRelease-1:0] release_valid_i,
+    input quota_release_t [NumRelease-1:0] release_i,
+
+    // Admission, registered
+    output func_mask_t min_ok_o,
+    output func_mask_t own_block_o,
+    output func_mask_t res_ok_o
+);
+
+  logic [NumFunc-1:0][TagCountW-1:0] tag_used_q, tag_held_q;
+  logic [NumFunc-1:0][LineCountW-1:0] line_used_q, line_held_q;
+  logic [TagCountW-1:0] tag_total_q, tag_shared_use_q;
+  logic [LineCountW-1:0] line_total_q, line_shared_use_q;
+  func_mask_t min_ok_q, own_q, res_ok_q, tag_from_shared_q;
+  logic [NumFunc-1:0][LineCountW-1:0] line_from_shared_q;
+
+  logic [NumFunc-1:0][TagCountW-1:0] tag_ret, tag_held_ret;
+  logic [NumFunc-1:0][LineCountW-1:0] line_ret, line_held_ret;
+  logic [TagCountW-1:0] grant_tag_shared, tag_ret_total, tag_held_ret_total;
+  logic [LineCountW-1:0] grant_lines, grant_line_shared, line_ret_total, line_held_ret_total;
+  logic [NumRelease-1:0] first_of_func;
+
+  // Register returns once. Counting them a cycle late only delays a grant.
+  logic [NumRelease-1:0] release_valid_q;
+  quota_release_t [NumRelease-1:0] release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_q <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      release_q <= release_i;
+    end
+  end
+
+  // Sum returns per function
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      tag_ret[f]  = '0;
+      line_ret[f] = '0;
+      for (int unsigned p = 0; p < NumRelease; p++) begin
+        if (release_valid_q[p] && (release_q[p].func == func_t'(f))) begin
+          tag_ret[f]  = tag_ret[f] + TagCountW'(release_q[p].tag);
+          line_ret[f] = line_ret[f] + LineCountW'(release_q[p].lines);
+        end
+      end
+      // Return shared holdings first
+      tag_held_ret[f]  = (tag_ret[f] < tag_held_q[f]) ? tag_ret[f] : tag_held_q[f];
+      line_held_ret[f] = (line_ret[f] < line_held_q[f]) ? line_ret[f] : line_held_q[f];
+    end
+  end
+
+  // Count each returning function once in the totals
+  always_comb begin
+    tag_ret_total = '0;
+    line_ret_total = '0;
+    tag_held_ret_total = '0;
+    line_held_ret_total = '0;
+    for (int unsigned p = 0; p < NumRelease; p++) begin
+      first_of_func[p] = release_valid_q[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (release_valid_q[q] && (release_q[q].func == release_q[p].func)) first_of_func[p] = 1'b0;
+      end
+      if (release_valid_q[p]) begin
+        tag_ret_total  = tag_ret_total + TagCountW'(release_q[p].tag);
+        line_ret_total = line_ret_total + LineCountW'(release_q[p].lines);
+      end
+      if (first_of_func[p]) begin
+        tag_held_ret_total  = tag_held_ret_total + tag_held_ret[release_q[p].func];
+        line_held_ret_total = line_held_ret_total + line_held_ret[release_q[p].func];
+      end
+    end
+  end
+
+  // Select the granted function's charge
+  always_comb begin
+    grant_lines = '0;
+    grant_tag_shared = '0;
+    grant_line_shared = '0;
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      if (grant_onehot_i[f]) begin
+        grant_lines |= LineCountW'(need_lines_i[f]);
+        grant_tag_shared |= TagCountW'(tag_from_shared_q[f]);
+        grant_line_shared |= line_from_shared_q[f];
+      end
+    end
+  end
+
+  // Update counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_used_q <= '0;
+      tag_held_q <= '0;
+      line_used_q <= '0;
+      line_held_q <= '0;
+      tag_total_q <= '0;
+      line_total_q <= '0;
+      tag_shared_use_q <= '0;
+      line_shared_use_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        if (grant_valid_i && grant_onehot_i[f]) begin
+          tag_used_q[f]  <= tag_used_q[f] + TagCountW'(1) - tag_ret[f];
+          line_used_q[f] <= line_used_q[f] + LineCountW'(need_lines_i[f]) - line_ret[f];
+          tag_held_q[f]  <= tag_held_q[f] - tag_held_ret[f] + TagCountW'(tag_from_shared_q[f]);
+          line_held_q[f] <= line_held_q[f] - line_held_ret[f] + line_from_shared_q[f];
+        end else begin
+          tag_used_q[f]  <= tag_used_q[f] - tag_ret[f];
+          line_used_q[f] <= line_used_q[f] - line_ret[f];
+          tag_held_q[f]  <= tag_held_q[f] - tag_held_ret[f];
+          line_held_q[f] <= line_held_q[f] - line_held_ret[f];
+        end
+      end
+      tag_total_q <= tag_total_q + TagCountW'(grant_valid_i) - tag_ret_total;
+      line_total_q <= line_total_q + (grant_valid_i ? grant_lines : '0) - line_ret_total;
+      tag_shared_use_q <= tag_shared_use_q + (grant_valid_i ? grant_tag_shared : '0)
+                          - tag_held_ret_total;
+      line_shared_use_q <= line_shared_use_q + (grant_valid_i ? grant_line_shared : '0)
+                           - line_held_ret_total;
+    end
+  end
+
+  // Admission per function
+  func_mask_t min_ok_d, own_d, res_ok_d, tag_from_shared_d;
+  logic [NumFunc-1:0][LineCountW-1:0] line_from_shared_d;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      logic tag_guar, tag_own, tag_total_ok, tag_shared_ok;
+      logic line_guar, line_own, line_total_ok, line_shared_ok;
+      logic [LineCountW:0] line_need, line_floor, line_over;
+      tag_guar = tag_used_q[f] < TagCountW'(tag_min_i[f]);
+      tag_own = !tag_guar && (tag_used_q[f] >= TagCountW'(tag_max_i[f]));
+      tag_total_ok = tag_total_q < TagCountW'(NumDataTag);
+      tag_shared_ok = tag_guar || (tag_shared_use_q < tag_shared_i);
+      line_need = (LineCountW + 1)'(line_used_q[f]) + (LineCountW + 1)'(need_lines_i[f]);
+      line_guar = line_need <= (LineCountW + 1)'(line_min_i[f]);
+      line_floor = (line_used_q[f] > LineCountW'(line_min_i[f]))
+                   ? (LineCountW + 1)'(line_used_q[f]) : (LineCountW + 1)'(line_min_i[f]);
+      line_over = line_guar ? '0 : line_need - line_floor;
+      line_own = !line_guar && (line_need > (LineCountW + 1)'(line_max_i[f]));
+      line_total_ok = (LineCountW + 1)'(line_total_q) + (LineCountW + 1)'(need_lines_i[f])
+                      <= (LineCountW + 1)'(NumLine);
+      line_shared_ok = line_guar || ((LineCountW + 1)'(line_shared_use_q) + line_over
+                                     <= (LineCountW + 1)'(line_shared_i));
+      min_ok_d[f] = tag_guar && line_guar && tag_total_ok && line_total_ok;
+      own_d[f] = tag_own || line_own;
+      res_ok_d[f] = !(tag_own || line_own) && tag_total_ok && line_total_ok && tag_shared_ok
+                    && line_shared_ok;
+      tag_from_shared_d[f] = !tag_guar;
+      line_from_shared_d[f] = LineCountW'(line_over);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_ok_q <= '0;
+      own_q <= '0;
+      res_ok_q <= '0;
+      tag_from_shared_q <= '0;
+      line_from_shared_q <= '0;
+    end else begin
+      min_ok_q <= min_ok_d;
+      own_q <= own_d;
+      res_ok_q <= res_ok_d;
+      tag_from_shared_q <= tag_from_shared_d;
+      line_from_shared_q <= line_from_shared_d;
+    end
+  end
+
+  assign min_ok_o = min_ok_q;
+  assign own_block_o = own_q;
+  assign res_ok_o = res_ok_q;
+
+`ifndef SYNTHESIS
+  `BSP_ASSERT(QuotaTagsExist, tag_total_q <= TagCountW'(NumDataTag))
+  `BSP_ASSERT(QuotaLinesExist, line_total_q <= LineCountW'(NumLine))
+  `BSP_ASSERT(QuotaSharedTagsCounted, tag_shared_use_q <= tag_total_q)
+  `BSP_ASSERT(QuotaSharedLinesCounted, line_shared_use_q <= line_total_q)
+  `BSP_ASSERT(QuotaGrantOneHot, grant_valid_i |-> $onehot(grant_onehot_i))
+  `BSP_ASSERT(QuotaGrantAdmitted, grant_valid_i |-> (grant_onehot_i & ~res_ok_q) == '0)
+  for (genvar f = 0; f < NumFunc; f++) begin : g_func
+    `BSP_ASSERT(QuotaTagReturnHeld, tag_ret[f] <= tag_used_q[f])
+    `BSP_ASSERT(QuotaLineReturnHeld, line_ret[f] <= line_used_q[f])
+    `BSP_ASSERT(QuotaTagHeldInUse, tag_held_q[f] <= tag_used_q[f])
+    `BSP_ASSERT(QuotaLineHeldInUse, line_held_q[f] <= line_used_q[f])
+  end
+`endif
+
+endmodule
