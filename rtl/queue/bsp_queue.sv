@@ -21,6 +21,7 @@ module bsp_queue
   input  func_mask_t  func_bme_i,
   input  func_mask_t  func_teardown_i,
   input  func_mask_t  func_scrub_i,
+  input  func_sb_t [NumFunc-1:0] func_sb_i,
   input  func_mask_t  epoch_i,
 
   // Translation
@@ -79,7 +80,15 @@ module bsp_queue
   fetch_op_t fetch_op;
   link_op_t link_op;
   func_mask_t fetch_room;
-  logic [NumFunc-1:0][DescCountW-1:0] fetch_cap, slot_avail;
+  logic [NumFunc-1:0][DescCountW-1:0] fetch_cap, fetch_limit, slot_avail;
+
+  // Keep each fetch within the function's read request size (128 bytes is four descriptors)
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      fetch_limit[f] = fetch_cap[f];
+      if (func_sb_i[f].mrrs == 3'd0 && fetch_cap[f] > DescCountW'(4)) fetch_limit[f] = DescCountW'(4);
+    end
+  end
   logic chain_valid;
   slot_t chain_prev, chain_next;
   logic ret_valid, ret_ready, ret_done;
@@ -131,7 +140,7 @@ module bsp_queue
     .func_teardown_i,
     .func_scrub_i,
     .fetch_room_i    (fetch_room),
-    .fetch_cap_i     (fetch_cap),
+    .fetch_cap_i     (fetch_limit),
     .fetch_ready_i   (fetch_ready),
     .fetch_op_valid_o(fetch_op_valid),
     .fetch_op_o      (fetch_op),

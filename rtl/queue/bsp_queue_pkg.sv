@@ -17,9 +17,6 @@ package bsp_queue_pkg;
   localparam int unsigned SlotReserved = NumFunc * SlotMinPerFunc;
   localparam int unsigned SlotShared = NumSlot - SlotReserved;
 
-  // A fetch must fit the smallest MRRS (128 bytes), because the unit does not see MRRS
-  localparam int unsigned FetchCapDesc = 4;
-
   typedef logic [RingIndexW-1:0] ring_index_t;
   typedef logic [BaseW-1:0] ring_base_t;
   typedef logic [CtxW-1:0] ctx_t;

@@ -490,7 +490,6 @@ module bsp_queue_state
         OP_FETCH: begin
           fetch_ahead = (b_tail - st.fetch) & b_mask;
           fetch_count = DescCountW'(FetchMaxDesc - 32'(st.fetch[2:0]));
-          if (fetch_count > DescCountW'(FetchCapDesc)) fetch_count = DescCountW'(FetchCapDesc);
           if (fetch_ahead < RingIndexW'(fetch_count)) fetch_count = DescCountW'(fetch_ahead);
           if (b_cap_q < fetch_count) fetch_count = b_cap_q;
           st_new.fetch = (st.fetch + RingIndexW'(fetch_count)) & b_mask;

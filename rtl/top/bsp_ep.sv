@@ -220,6 +220,7 @@ module bsp_ep
     .func_bme_i      (func_bme),
     .func_teardown_i (func_teardown),
     .func_scrub_i    (func_scrub),
+    .func_sb_i       (func_sb),
     .epoch_i         (epoch),
     .xlat_req_valid_o(xlat_req_valid[XC_QUEUE]),
     .xlat_req_ready_i(xlat_req_ready[XC_QUEUE]),
