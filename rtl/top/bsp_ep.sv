@@ -204,9 +204,11 @@ module bsp_ep
     .fault_o           (fault[0])
   );
 
-  // The front end answers its own global registers
+  // The front end answers its own global registers and never selects itself
   assign reg_ack[RU_REGS] = 1'b0;
   assign reg_rsp[RU_REGS] = '0;
+
+  `BSP_ASSERT(RegsNeverSelectSelf, !reg_valid[RU_REGS])
 
   bsp_queue u_queue (
     .clk_i,
