@@ -892,7 +892,7 @@ The management BAR exists for the PF only. Its global registers sit at the botto
      - SCOPE
      - WO
      - 0
-     - 0 range, 1 function, 2 all. Scope 3 is refused.
+     - 0 range, 1 function, 2 all. Scope 3 acts as 2.
    * - MG_INV_CMD
      - [13:8]
      - FUNC
@@ -1135,7 +1135,7 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off, a lookup that needs a table read faults.
 
-In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. In off mode, the reset mode, every lookup faults.
+In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. After reset a function translates with MF_XLAT_ROOT at 0, so you must program the root or set BYPASS before the function's first copy.
 
 Changes to MF_XLAT_ROOT, MF_XLAT_CTRL and the tables themselves are seen by the block only after an invalidation that covers them completes. Until then, cached leaves and translations held by requests in progress can still be used.
 
@@ -1176,6 +1176,8 @@ Tags
 Tags 0 to 7 serve table reads, 8 to 39 descriptor fetches and 40 to 255 data reads. A tag belongs to one read from the cycle its header is accepted on RQ until the read has ended and its data has been used, and only then can it be reused. A read ends at its last byte, on a UR or CA completion, or on timeout.
 
 A completion is accepted when its tag is in use, ``rc_func_i`` is the read's function, its Lower Address equals bits [6:0] of the address of the next byte expected and its Byte Count equals the bytes still expected. Completions of one tag arrive in address order and may be split anywhere, and completions of different tags interleave freely. A UR, CRS or CA completion is matched on tag and function only. Any other completion is unexpected. An unexpected completion is dropped, never delivered, and raises FK_CPL_UNEXPECTED, and the read it may belong to keeps waiting.
+
+A poisoned completion marks its read failed and still advances it, so the tag stays in use and its data is discarded until the last byte arrives or the read times out. The host must answer every read within 2 x T x 256 cycles (T is MG_CPL_TIMEOUT). A completion that arrives later than that can match a new read that reused the tag after quarantine, which the block cannot tell apart. FLR done does not wait for quarantined tags, because no completion of the function is accepted for them.
 
 Completion timeout
 ------------------
@@ -1355,7 +1357,7 @@ When a request of a descriptor fails, the block issues no further request for it
 Queue halt and restart
 ----------------------
 
-A halted queue shows HALTED with ERROR holding the status, and QR_HEAD points after the failing descriptor. The queue fetches nothing more. Descriptors fetched after the failing one are discarded without records, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
+A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue fetches nothing more. Descriptors fetched after the failing one are discarded without records, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
 
 To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 
