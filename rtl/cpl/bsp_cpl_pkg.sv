@@ -1,0 +1,111 @@
+// Completion unit types
+
+package bsp_cpl_pkg;
+
+  import bsp_pkg::*;
+
+  // Sizes
+  localparam int unsigned LinesPerTag = 8;
+  localparam int unsigned LineIndexW = $clog2(LinesPerTag);
+  localparam int unsigned LineCntW = LineIndexW + 1;
+  localparam int unsigned BankW = $clog2(NumBank);
+  localparam int unsigned BankLineW = $clog2(LinesPerBank);
+  localparam int unsigned PosW = 10;
+  localparam int unsigned TickW = TimeoutW + 1;
+  localparam int unsigned ItemW = 4;
+  localparam int unsigned NumHazard = 4;
+
+  // How a request ended
+  typedef enum logic [2:0] {
+    END_OK = 3'd0,
+    END_UR = 3'd1,
+    END_CA = 3'd2,
+    END_POISON = 3'd3,
+    END_TIMEOUT = 3'd4,
+    END_DROP = 3'd5
+  } end_kind_e;
+
+  // Tag table entry
+  typedef struct packed {
+    logic busy;
+    logic pending;
+    logic ready;
+    logic quar;
+    logic fail;
+    logic drop;
+  } tag_flags_t;
+
+  typedef struct packed {
+    tag_class_e tclass;
+    func_t func;
+    queue_t qnum;
+    logic epoch;
+    logic [FetchIdW-1:0] fetch_id;
+    logic lo6;
+  } tag_fixed_t;
+
+  typedef struct packed {
+    logic [PosW-1:0] pos;
+    logic [PosW-1:0] remaining;
+    logic [LineCntW-1:0] nlines;
+  } tag_count_t;
+
+  typedef struct packed {
+    tag_flags_t flags;
+    tag_fixed_t fixed;
+    tag_count_t count;
+  } tag_state_t;
+
+  // Ready queue entry
+  typedef struct packed {
+    tag_t tag;
+    end_kind_e kind;
+    logic [LineCntW-1:0] nlines;
+  } ready_entry_t;
+
+  // Drain-side copy of the issue record
+  typedef struct packed {
+    func_t func;
+    queue_t qnum;
+    slot_t slot;
+    req_len_t len;
+    logic [11:0] host_lo;
+    dev_addr_t dev_off;
+  } tag_info_t;
+
+  // Sweep action
+  typedef struct packed {
+    logic timeout;
+    logic release_tag;
+    tag_t tag;
+    tag_fixed_t fixed;
+    logic [LineCntW-1:0] nlines;
+  } sweep_event_t;
+
+  // Request end seen by the intake
+  typedef struct packed {
+    tag_class_e tclass;
+    func_t func;
+    logic epoch;
+  } req_end_t;
+
+  // Drain job end
+  typedef struct packed {
+    tag_t tag;
+    func_t func;
+    logic quar;
+    logic [LineCntW-1:0] lines;
+  } job_end_t;
+
+  function automatic status_e end_status(end_kind_e kind);
+    case (kind)
+      END_UR: return ST_CPL_UR;
+      END_CA: return ST_CPL_CA;
+      END_POISON: return ST_POISON;
+      END_TIMEOUT: return ST_TIMEOUT;
+      END_DROP: return ST_GATE_DROP;
+      default: return ST_OK;
+    endcase
+  endfunction
+
+endpackage

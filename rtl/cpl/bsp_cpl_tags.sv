@@ -1,0 +1,205 @@
+// Tag pool and tag table
+
+`include "bsp_assert.svh"
+
+module bsp_cpl_tags
+  import bsp_pkg::*;
+  import bsp_cpl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    // Issue
+    output logic      fetch_tag_valid_o,
+    output tag_t      fetch_tag_o,
+    output logic      data_tag_valid_o,
+    output tag_t      data_tag_o,
+    input  logic      issue_valid_i,
+    input  rd_issue_t issue_i,
+
+    // Intake
+    input  tag_t       rx_tag_i,
+    output tag_state_t rx_state_o,
+    input  logic       rx_write_i,
+    input  tag_t       rx_write_tag_i,
+    input  tag_flags_t rx_flags_i,
+    input  tag_count_t rx_count_i,
+    input  logic       rx_done_i,
+    input  tag_t       rx_done_tag_i,
+    input  logic       rx_fetch_free_i,
+
+    // Sweep
+    output logic         [NumTag-1:0] busy_o,
+    input  tag_t                      sweep_tag_i,
+    output tag_state_t                sweep_state_o,
+    input  logic                      sweep_valid_i,
+    input  sweep_event_t              sweep_i,
+
+    // Drain
+    input logic     drain_end_valid_i,
+    input job_end_t drain_end_i
+);
+
+  localparam int unsigned FetchCountW = $clog2(NumFetchTag + 1);
+  localparam int unsigned DataCountW = $clog2(NumDataTag + 1);
+
+  tag_flags_t flags_q[NumTag];
+  tag_fixed_t fixed_q[NumTag];
+  tag_count_t count_q[NumTag];
+
+  logic issue_fetch, issue_data;
+  logic sweep_release_fetch, sweep_release_data;
+  logic drain_free;
+  logic fetch_push, data_push;
+  tag_t fetch_push_tag, data_push_tag;
+  logic [FetchCountW-1:0] fetch_free;
+  logic [ DataCountW-1:0] data_free;
+  logic fetch_avail, data_avail;
+
+  // Read ports
+  assign rx_state_o = '{
+          flags: flags_q[rx_tag_i],
+          fixed: fixed_q[rx_tag_i],
+          count: count_q[rx_tag_i]
+      };
+  assign sweep_state_o = '{
+          flags: flags_q[sweep_tag_i],
+          fixed: fixed_q[sweep_tag_i],
+          count: count_q[sweep_tag_i]
+      };
+
+  for (genvar t = 0; t < NumTag; t++) begin : g_busy
+    assign busy_o[t] = flags_q[t].busy;
+  end
+
+  // Update control flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTag; t++) flags_q[t] <= '0;
+    end else begin
+      if (issue_valid_i) begin
+        flags_q[issue_i.tag] <= '{busy: 1'b1, pending: 1'b1, default: 1'b0};
+      end
+      if (rx_write_i) flags_q[rx_write_tag_i] <= rx_flags_i;
+      if (rx_done_i) flags_q[rx_done_tag_i].busy <= 1'b0;
+      if (sweep_valid_i && sweep_i.timeout) begin
+        flags_q[sweep_i.tag].pending <= 1'b0;
+        flags_q[sweep_i.tag].quar <= 1'b1;
+        flags_q[sweep_i.tag].ready <= (sweep_i.fixed.tclass == TC_DATA);
+      end
+      if (sweep_valid_i && sweep_i.release_tag) begin
+        flags_q[sweep_i.tag].busy <= 1'b0;
+        flags_q[sweep_i.tag].quar <= 1'b0;
+      end
+      if (drain_end_valid_i) begin
+        flags_q[drain_end_i.tag].ready <= 1'b0;
+        if (!drain_end_i.quar) flags_q[drain_end_i.tag].busy <= 1'b0;
+      end
+    end
+  end
+
+  // Record the issue and progress
+  always_ff @(posedge clk_i) begin
+    if (issue_valid_i) begin
+      fixed_q[issue_i.tag] <= '{
+          tclass: issue_i.tclass,
+          func: issue_i.func,
+          qnum: issue_i.qnum,
+          epoch: issue_i.epoch,
+          fetch_id: issue_i.owner[FetchIdW-1:0],
+          lo6: issue_i.host_lo[6]
+      };
+      count_q[issue_i.tag] <= '{
+          pos: PosW'(issue_i.host_lo[5:0]),
+          remaining: PosW'(issue_i.len),
+          nlines: '0
+      };
+    end
+    if (rx_write_i) count_q[rx_write_tag_i] <= rx_count_i;
+  end
+
+  // Free lists per class
+  assign issue_fetch = issue_valid_i && (issue_i.tclass == TC_FETCH);
+  assign issue_data = issue_valid_i && (issue_i.tclass == TC_DATA);
+  assign sweep_release_fetch = sweep_valid_i && sweep_i.release_tag
+                               && (sweep_i.fixed.tclass == TC_FETCH);
+  assign sweep_release_data = sweep_valid_i && sweep_i.release_tag
+                              && (sweep_i.fixed.tclass == TC_DATA);
+  assign drain_free = drain_end_valid_i && !drain_end_i.quar;
+
+  assign fetch_push = rx_fetch_free_i || sweep_release_fetch;
+  assign fetch_push_tag = rx_fetch_free_i ? rx_done_tag_i : sweep_i.tag;
+  assign data_push = drain_free || sweep_release_data;
+  assign data_push_tag = drain_free ? drain_end_i.tag : sweep_i.tag;
+
+  bsp_cpl_pool #(
+      .Width(TagW),
+      .Count(NumFetchTag),
+      .First(FirstFetchTag)
+  ) u_fetch_pool (
+      .clk_i,
+      .rst_ni,
+      .avail_o    (fetch_avail),
+      .head_o     (fetch_tag_o),
+      .pop_i      (issue_fetch),
+      .push_i     (fetch_push),
+      .push_data_i(fetch_push_tag),
+      .free_o     (fetch_free)
+  );
+
+  bsp_cpl_pool #(
+      .Width(TagW),
+      .Count(NumDataTag),
+      .First(FirstDataTag)
+  ) u_data_pool (
+      .clk_i,
+      .rst_ni,
+      .avail_o    (data_avail),
+      .head_o     (data_tag_o),
+      .pop_i      (issue_data),
+      .push_i     (data_push),
+      .push_data_i(data_push_tag),
+      .free_o     (data_free)
+  );
+
+  assign fetch_tag_valid_o = init_done_i && fetch_avail;
+  assign data_tag_valid_o  = init_done_i && data_avail;
+
+  logic unused_fields;
+  assign unused_fields = ^{issue_i.dev_off, sweep_i.nlines, drain_end_i.func, drain_end_i.lines,
+                           fetch_free, data_free};
+
+`ifndef SYNTHESIS
+
+  // Ownership
+  `BSP_ASSERT(TagIssueFree, issue_valid_i |-> !flags_q[issue_i.tag].busy)
+  `BSP_ASSERT(TagIssueFetchHead, issue_fetch |-> fetch_tag_valid_o && issue_i.tag == fetch_tag_o)
+  `BSP_ASSERT(TagIssueDataHead, issue_data |-> data_tag_valid_o && issue_i.tag == data_tag_o)
+  `BSP_ASSERT(TagIssueWalkRange,
+              issue_valid_i && issue_i.tclass == TC_WALK |-> issue_i.tag < TagW'(NumWalkTag))
+  `BSP_ASSERT(TagFetchFreeDone, rx_fetch_free_i |-> rx_done_i)
+  `BSP_ASSERT(
+      TagDoneBusy,
+      rx_done_i |-> flags_q[rx_done_tag_i].busy && !flags_q[rx_done_tag_i].pending && !flags_q[rx_done_tag_i].quar)
+  `BSP_ASSERT(TagDataFreeBusy,
+              drain_free |-> flags_q[drain_end_i.tag].busy && flags_q[drain_end_i.tag].ready)
+  `BSP_ASSERT(
+      TagReleaseQuar,
+      sweep_valid_i && sweep_i.release_tag |-> flags_q[sweep_i.tag].quar && !flags_q[sweep_i.tag].ready)
+  `BSP_ASSERT(TagTimeoutPending, sweep_valid_i && sweep_i.timeout |-> flags_q[sweep_i.tag].pending)
+  `BSP_ASSERT(TagOnePushFetch, !(rx_fetch_free_i && sweep_release_fetch))
+  `BSP_ASSERT(TagOnePushData, !(drain_free && sweep_release_data))
+
+  // Writers never meet on one tag
+  `BSP_ASSERT(
+      TagIssueAlone,
+      issue_valid_i |-> !(rx_write_i && rx_write_tag_i == issue_i.tag) && !(sweep_valid_i && sweep_i.tag == issue_i.tag) && !(drain_end_valid_i && drain_end_i.tag == issue_i.tag))
+  `BSP_ASSERT(
+      TagRxAlone,
+      rx_write_i |-> !(sweep_valid_i && sweep_i.tag == rx_write_tag_i) && !(drain_end_valid_i && drain_end_i.tag == rx_write_tag_i))
+  `BSP_ASSERT(TagRxPending, rx_write_i |-> flags_q[rx_write_tag_i].pending)
+  `BSP_ASSERT_KNOWN(TagIssueKnown, issue_valid_i)
+`endif
+
+endmodule
