@@ -178,6 +178,9 @@ module bsp_cpl
       .drain_end_i      (drain_end)
   );
 
+  logic rx_fault_valid;
+  fault_t rx_fault;
+
   bsp_cpl_rx u_rx (
       .clk_i,
       .rst_ni,
@@ -220,9 +223,43 @@ module bsp_cpl
       .walk_cpl_o,
       .fetch_cpl_valid_o,
       .fetch_cpl_o,
-      .fault_valid_o  (fault_valid_o[0]),
-      .fault_o        (fault_o[0])
+      .fault_valid_o  (rx_fault_valid),
+      .fault_o        (rx_fault)
   );
+
+  // Replace the tag by the read's host address in completion faults
+  logic fault_lookup_q;
+  fault_t fault_held_q;
+  host_addr_t fault_addr;
+
+  bsp_ram_1r1w #(
+      .Width(HostAddrW),
+      .Depth(NumTag)
+  ) u_fault_addr (
+      .clk_i,
+      .rd_en_i  (rx_fault_valid),
+      .rd_addr_i(rx_fault.addr[TagW-1:0]),
+      .rd_data_o(fault_addr),
+      .wr_en_i  (rd_issue_valid_i),
+      .wr_addr_i(rd_issue_i.tag),
+      .wr_data_i(rd_issue_i.host_addr)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_lookup_q <= 1'b0;
+      fault_held_q <= '0;
+    end else begin
+      fault_lookup_q <= rx_fault_valid;
+      fault_held_q <= rx_fault;
+    end
+  end
+
+  assign fault_valid_o[0] = fault_lookup_q;
+  always_comb begin
+    fault_o[0] = fault_held_q;
+    if (fault_held_q.kind != FK_CPL_UNEXPECTED) fault_o[0].addr = fault_addr;
+  end
 
   bsp_cpl_sweep u_sweep (
       .clk_i,

@@ -13,7 +13,10 @@ module bsp_cpl_drain
 
     // Issue record
     input logic      issue_valid_i,
+    // The full host address is kept by the fault address RAM
+    /* verilator lint_off UNUSEDSIGNAL */
     input rd_issue_t issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Ready queue
     input logic         ready_push_i,

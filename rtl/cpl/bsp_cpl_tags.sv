@@ -16,7 +16,10 @@ module bsp_cpl_tags
     output logic      data_tag_valid_o,
     output tag_t      data_tag_o,
     input  logic      issue_valid_i,
+    // The full host address is kept by the fault address RAM
+    /* verilator lint_off UNUSEDSIGNAL */
     input  rd_issue_t issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Intake
     input  tag_t       rx_tag_i,

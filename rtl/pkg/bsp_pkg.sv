@@ -321,6 +321,7 @@ package bsp_pkg;
     logic epoch;
     req_len_t len;
     logic [11:0] host_lo;
+    host_addr_t host_addr;
     dev_addr_t dev_off;
   } rd_issue_t;
 

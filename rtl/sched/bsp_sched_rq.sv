@@ -284,6 +284,7 @@ module bsp_sched_rq
         rd_issue_o.epoch = pf_epoch_i;
         rd_issue_o.len = req_len_t'(64);
         rd_issue_o.host_lo = {walk_i.addr[11:6], 6'b0};
+        rd_issue_o.host_addr = host_addr_t'({walk_i.addr, 6'b0});
       end
       RQ_FETCH: begin
         rd_issue_o.tag = fetch_tag_i;
@@ -294,6 +295,7 @@ module bsp_sched_rq
         rd_issue_o.epoch = fetch_i.epoch;
         rd_issue_o.len = req_len_t'({fetch_i.count, 5'b0});
         rd_issue_o.host_lo = fetch_i.addr[11:0];
+        rd_issue_o.host_addr = fetch_i.addr;
       end
       default: begin
         rd_issue_o.tag = data_tag_i;
@@ -304,6 +306,7 @@ module bsp_sched_rq
         rd_issue_o.epoch = read_i.epoch;
         rd_issue_o.len = read_i.len;
         rd_issue_o.host_lo = read_i.host_addr[11:0];
+        rd_issue_o.host_addr = read_i.host_addr;
         rd_issue_o.dev_off = read_i.dev_off;
       end
     endcase

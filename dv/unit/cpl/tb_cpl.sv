@@ -400,6 +400,7 @@ module tb_cpl;
         epoch: 1'(epoch),
         len: req_len_t'(len),
         host_lo: host[11:0],
+        host_addr: host_addr_t'(host),
         dev_off: dev_addr_t'(dev_off)
     };
     if (tclass == TC_DATA) begin
