@@ -1,0 +1,60 @@
+# Top-level testbench
+
+TB_DIR := build/tb
+TB_RTL_ROOT ?= $(CURDIR)
+TB_BIN := $(TB_DIR)/obj/Vbsp_tb_top
+TB_LIST := dv/tests/list.txt
+TB_KNOWN := dv/known_issues.txt
+TB_REF := $(wildcard dv/model/bsp_ref_pkg.sv)
+TB_SOURCES := dv/model/bsp_mem_pkg.sv $(TB_REF) dv/tb/bsp_tb_pkg.sv dv/tb/bsp_host_bfm.sv \
+  dv/tb/bsp_mmio_bfm.sv dv/tb/bsp_sideband_bfm.sv dv/tb/bsp_axi_mem.sv dv/tests/bsp_tests.sv \
+  dv/tb/bsp_tb_top.sv dv/tb/bsp_dpi.c
+TB_OPT ?= -O1
+TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
+  --output-split 20000 --output-split-cfuncs 20000 \
+  --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
+  $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/))
+
+.PHONY: tb-build run
+
+TB_F := $(TB_DIR)/bsp_ep.f
+
+# Add any unit package that the file list does not name yet, right after the shared package
+$(TB_F): $(TB_RTL_ROOT)/rtl/bsp_ep.f
+	@mkdir -p $(TB_DIR)
+	@extra=$$(for p in $(TB_RTL_ROOT)/rtl/*/bsp_*_pkg.sv; do \
+	  grep -q "$$(basename $$p)" $< || echo "$$p"; done); \
+	awk -v extra="$$extra" '{ print } /rtl\/pkg\/bsp_pkg.sv/ && extra != "" { print extra }' $< > $@
+
+$(TB_BIN): $(TB_SOURCES) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
+	@echo "Building the testbench in $(TB_DIR)"
+	@mkdir -p $(TB_DIR)
+	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(TB_SOURCES) \
+	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+
+tb-build: $(TB_BIN)
+
+# Run every listed test; known issues are reported but do not fail the target
+run: $(TB_BIN)
+	@mkdir -p $(TB_DIR)/logs; \
+	passed=0; failed=0; known=0; \
+	while read -r name test_seed; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  log=$(TB_DIR)/logs/$$name.$${test_seed:-1}.log; \
+	  echo "Running $$name (seed $${test_seed:-1})"; \
+	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} > $$log 2>&1 < /dev/null; \
+	  if grep -q "^PASS $$name\$$" $$log; then \
+	    echo "PASS $$name"; passed=$$((passed + 1)); \
+	  else \
+	    reason=$$(grep -m1 "^FAIL $$name" $$log | sed "s/^FAIL $$name: //"); \
+	    [ -n "$$reason" ] || reason="no result line, simulation stopped ($$(grep -m1 -E 'Error|Assert' $$log))"; \
+	    if grep -q "^$$name\b" $(TB_KNOWN) 2>/dev/null; then \
+	      echo "FAIL $$name: $$reason (known issue, not counted)"; known=$$((known + 1)); \
+	    else \
+	      echo "FAIL $$name: $$reason"; failed=$$((failed + 1)); \
+	    fi; \
+	  fi; \
+	done < $(TB_LIST); \
+	[ $$known -eq 0 ] || echo "$$known known issues failed and are not counted"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
