@@ -1288,6 +1288,8 @@ Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into t
 
 A table read that fails raises the matching FK_CPL kind for the PF (queue 0), and every lookup that was waiting on it faults with FK_XLAT for its own function.
 
+Table reads are the PF's own requests. While the PF has no bus mastering or is in teardown they wait, and so do the lookups that miss. A descriptor fetch that reaches the RQ gate after its function lost bus mastering or entered teardown is dropped with FK_GATE_DROP, and the fetch ends as a failed fetch with ST_GATE_DROP.
+
 Descriptor errors
 -----------------
 

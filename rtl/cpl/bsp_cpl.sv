@@ -150,6 +150,45 @@ module bsp_cpl
     end
   end
 
+  // Take a read into the tag table; a fetch dropped at the RQ gate never gets a tag
+  logic issue_take;
+  logic rx_fetch_cpl_valid;
+  fetch_cpl_t rx_fetch_cpl;
+  logic dropped_valid, dropped_pop;
+  logic [FetchIdW-1:0] dropped_id;
+
+  assign issue_take = rd_issue_valid_i && !rd_issue_i.dropped;
+
+  // Answer dropped fetches when no completion is delivered to the queue
+  bsp_fifo #(
+      .Width(FetchIdW),
+      .Depth(NumFetchTag)
+  ) u_dropped_fifo (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (rd_issue_valid_i && rd_issue_i.dropped),
+      .in_ready_o (),
+      .in_data_i  (FetchIdW'(rd_issue_i.owner)),
+      .out_valid_o(dropped_valid),
+      .out_ready_i(dropped_pop),
+      .out_data_o (dropped_id),
+      .count_o    ()
+  );
+
+  assign dropped_pop = dropped_valid && !rx_fetch_cpl_valid;
+  assign fetch_cpl_valid_o = rx_fetch_cpl_valid || dropped_valid;
+  always_comb begin
+    fetch_cpl_o = rx_fetch_cpl;
+    if (!rx_fetch_cpl_valid) begin
+      fetch_cpl_o = '0;
+      fetch_cpl_o.fetch_id = dropped_id;
+      fetch_cpl_o.last = 1'b1;
+      fetch_cpl_o.err = 1'b1;
+      fetch_cpl_o.status = ST_GATE_DROP;
+    end
+  end
+
   bsp_cpl_tags u_tags (
       .clk_i,
       .rst_ni,
@@ -158,7 +197,7 @@ module bsp_cpl
       .fetch_tag_o,
       .data_tag_valid_o,
       .data_tag_o,
-      .issue_valid_i    (rd_issue_valid_i),
+      .issue_valid_i    (issue_take),
       .issue_i          (rd_issue_i),
       .rx_tag_i         (rx_tag_read),
       .rx_state_o       (rx_state),
@@ -221,8 +260,8 @@ module bsp_cpl
       .sweep_i        (sweep_event),
       .walk_cpl_valid_o,
       .walk_cpl_o,
-      .fetch_cpl_valid_o,
-      .fetch_cpl_o,
+      .fetch_cpl_valid_o(rx_fetch_cpl_valid),
+      .fetch_cpl_o      (rx_fetch_cpl),
       .fault_valid_o  (rx_fault_valid),
       .fault_o        (rx_fault)
   );
@@ -240,7 +279,7 @@ module bsp_cpl
       .rd_en_i  (rx_fault_valid),
       .rd_addr_i(rx_fault.addr[TagW-1:0]),
       .rd_data_o(fault_addr),
-      .wr_en_i  (rd_issue_valid_i),
+      .wr_en_i  (issue_take),
       .wr_addr_i(rd_issue_i.tag),
       .wr_data_i(rd_issue_i.host_addr)
   );
@@ -265,7 +304,7 @@ module bsp_cpl
       .clk_i,
       .rst_ni,
       .timeout_i     (timeout_q),
-      .issue_valid_i (rd_issue_valid_i),
+      .issue_valid_i (issue_take),
       .issue_tag_i   (rd_issue_i.tag),
       .busy_i        (tag_busy),
       .state_tag_o   (sweep_tag),
@@ -314,7 +353,7 @@ module bsp_cpl
       .rst_ni,
       .func_teardown_i,
       .aperture_i,
-      .issue_valid_i(rd_issue_valid_i),
+      .issue_valid_i(issue_take),
       .issue_i      (rd_issue_i),
       .ready_push_i (ready_push),
       .ready_entry_i(ready_entry),
@@ -396,14 +435,14 @@ module bsp_cpl
       for (int f = 0; f < NumFunc; f++) begin
         for (int e = 0; e < 2; e++) begin
           epoch_count_q[f][e] <= epoch_count_q[f][e]
-              + TagCountW'(rd_issue_valid_i && rd_issue_i.func == func_t'(f)
+              + TagCountW'(issue_take && rd_issue_i.func == func_t'(f)
                            && rd_issue_i.epoch == 1'(e))
               - TagCountW'(rx_end_valid && rx_end.func == func_t'(f) && rx_end.epoch == 1'(e))
               - TagCountW'(sweep_timeout && sweep_event.fixed.func == func_t'(f)
                            && sweep_event.fixed.epoch == 1'(e));
         end
         busy_count_q[f] <= busy_count_q[f]
-            + TagCountW'(rd_issue_valid_i && rd_issue_i.func == func_t'(f))
+            + TagCountW'(issue_take && rd_issue_i.func == func_t'(f))
             - TagCountW'(rx_end_valid && rx_end.tclass != TC_DATA && rx_end.func == func_t'(f))
             - TagCountW'(sweep_timeout && sweep_event.fixed.tclass != TC_DATA
                          && sweep_event.fixed.func == func_t'(f))
@@ -444,6 +483,7 @@ module bsp_cpl
   `BSP_ASSERT_KNOWN(FaultKnown, fault_valid_o)
   `BSP_ASSERT(IssueClassRange, rd_issue_valid_i |-> rd_issue_i.tclass != 2'd3)
   `BSP_ASSERT(NoIssueBeforeInit, rd_issue_valid_i |-> init_done_q)
+  `BSP_ASSERT(DroppedOnlyFetch, rd_issue_valid_i && rd_issue_i.dropped |-> rd_issue_i.tclass == TC_FETCH)
   `BSP_ASSERT(RcOnlyAfterInit, rc_valid_i && rc_ready_o |-> init_done_q)
 `endif
 

@@ -323,6 +323,7 @@ package bsp_pkg;
     logic [11:0] host_lo;
     host_addr_t host_addr;
     dev_addr_t dev_off;
+    logic dropped;
   } rd_issue_t;
 
   // Resource releases from bsp_cpl back to the quota counters

@@ -209,7 +209,8 @@ module bsp_sched_rq
 
   // Find sources that can move. One that will fail the gate also needs room to log its fault.
   always_comb begin
-    cand[RQ_WALK] = walk_valid_i;
+    // A walk is the PF's own read: it waits for the PF's bus mastering rather than being dropped
+    cand[RQ_WALK] = walk_valid_i && gate_ok[RQ_WALK];
     cand[RQ_FETCH] = fetch_valid_i && (fetch_tag_valid_i || !gate_ok[RQ_FETCH]);
     cand[RQ_RECORD] = rec_hdr_valid_i && pay_room && charge_ready_i;
     cand[RQ_MSIX] = msi_hdr_valid_i && pay_room && charge_ready_i;
@@ -311,6 +312,12 @@ module bsp_sched_rq
       end
     endcase
     if (accept && (sel[RQ_WALK] || sel[RQ_FETCH] || sel[RQ_READ])) rd_issue_valid_o = 1'b1;
+
+    // Tell the completion unit about a dropped fetch, so its fetch id comes back with an error
+    if (drop && sel[RQ_FETCH]) begin
+      rd_issue_valid_o = 1'b1;
+      rd_issue_o.dropped = 1'b1;
+    end
   end
 
   // End a read descriptor at its last request, its marker or its first drop

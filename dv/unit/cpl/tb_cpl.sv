@@ -401,7 +401,8 @@ module tb_cpl;
         len: req_len_t'(len),
         host_lo: host[11:0],
         host_addr: host_addr_t'(host),
-        dev_off: dev_addr_t'(dev_off)
+        dev_off: dev_addr_t'(dev_off),
+        dropped: 1'b0
     };
     if (tclass == TC_DATA) begin
       lines_out += int'((host % 64 + len + 63) / 64);

@@ -1083,10 +1083,14 @@ module tb_sched;
     if (drops != 4) fail($sformatf("%0d headers dropped, expected 4", drops));
     if (gate_faults != 4) fail($sformatf("%0d gate faults, expected 4", gate_faults));
     if (rec_serial != 1 || msi_serial != 1) fail("the wrong records or messages were sent");
+    // A walk waits while the PF has no bus mastering and leaves once it is back
     func_bme[0] = 1'b0;
     walk_feed.push_back('{walker: walker_t'(2), addr: 46'h12_3457});
+    wait_cycles(200);
+    if (rq_order.size() != 3) fail("a walk left while the PF had no bus mastering");
+    func_bme[0] = 1'b1;
     drain();
-    if (rq_order.size() != 3) fail($sformatf("%0d headers left, expected 3", rq_order.size()));
+    if (rq_order.size() != 4) fail($sformatf("%0d headers left, expected 4", rq_order.size()));
   endtask
 
   task automatic test_priority();
