@@ -18,13 +18,23 @@ known=dv/known_issues.txt
 passed=0
 failed=0
 known_failed=0
+
+# Start every suite at once; each builds in its own folder
+declare -A pids
 for entry in "${suites[@]}"; do
   name=${entry%%|*}
   command=${entry#*|}
-  echo "test: suite $name"
+  echo "test: starting suite $name"
+  $command >"$logs/$name.log" 2>&1 &
+  pids[$name]=$!
+done
+
+for entry in "${suites[@]}"; do
+  name=${entry%%|*}
   log=$logs/$name.log
-  $command >"$log" 2>&1
+  wait "${pids[$name]}"
   status=$?
+  echo "test: suite $name finished with exit $status"
   grep -E '^(PASS|FAIL) ' "$log" || true
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$summary" ]; then
