@@ -39,14 +39,23 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and timing at the slow corner, full size
+# Synthesis and timing at the slow corner, full size or unit by unit
 SYN_WORK := $(BUILD)/syn
+SYN_CORES ?= 4
+SYN_UNITS ?=
+SYN_FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk NUM_CORES=$(SYN_CORES)
 synth:
 	@mkdir -p $(SYN_WORK)
+ifeq ($(SYN_UNITS),)
 	@echo "synth: OpenROAD flow synthesis, ASAP7, full size"
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk \
-	  WORK_HOME=$(SYN_WORK) NUM_CORES=$$(nproc) synth
-	@echo "synth: timing before placement"
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk \
-	  WORK_HOME=$(SYN_WORK) NUM_CORES=$$(nproc) floorplan
+	$(SYN_FLOW) WORK_HOME=$(SYN_WORK) synth
+	@echo "synth: timing of the synthesized netlist, slow corner"
 	scripts/synth_report.sh $(SYN_WORK)
+else
+	@for unit in $(SYN_UNITS); do \
+	  echo "synth: OpenROAD flow synthesis, ASAP7, bsp_$$unit"; \
+	  $(SYN_FLOW) WORK_HOME=$(SYN_WORK)/$$unit DESIGN_NAME=bsp_$$unit DESIGN_NICKNAME=bsp_$$unit synth || exit 1; \
+	  echo "synth: timing of bsp_$$unit, slow corner"; \
+	  scripts/synth_report.sh $(SYN_WORK)/$$unit DESIGN_NAME=bsp_$$unit DESIGN_NICKNAME=bsp_$$unit || exit 1; \
+	done
+endif

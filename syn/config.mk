@@ -5,7 +5,9 @@ export DESIGN_NICKNAME ?= bsp_ep
 export PLATFORM = asap7
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(shell sed -e '/^+incdir/d' -e 's|$${BSP_ROOT}|$(BSP_ROOT)|' $(BSP_ROOT)/rtl/bsp_ep.f)
+BSP_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+BSP_FILE_LIST ?= $(BSP_ROOT)/rtl/bsp_ep.f
+export VERILOG_FILES = $(shell sed -e '/^+incdir/d' -e 's|$${BSP_ROOT}|$(BSP_ROOT)|' $(BSP_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(BSP_ROOT)/rtl/include
 export VERILOG_DEFINES = -D BSP_ASAP7_MACROS $(BSP_SIZE_DEFINE)
 export SDC_FILE = $(BSP_ROOT)/syn/constraints.sdc

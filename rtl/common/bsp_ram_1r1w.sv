@@ -19,17 +19,22 @@ module bsp_ram_1r1w #(
   localparam int unsigned KindDepth[NumKind] = '{128, 64, 32};
   localparam int unsigned KindWidth[NumKind] = '{64, 64, 46};
 
+  // Placed footprint of each kind with a 2 um halo on every side, in units of 0.0001 um^2.
+  // The kind with the smallest total footprint is picked, not the one with the fewest spare
+  // bits, because small kinds lose area to their halos and their extra rows widen the read mux.
+  localparam longint unsigned KindArea[NumKind] = '{4647360, 3955200, 2096640};
+
   function automatic int unsigned pick_kind();
     int unsigned best = 0;
-    longint unsigned best_bits = 64'hffff_ffff_ffff_ffff;
+    longint unsigned best_area = 64'hffff_ffff_ffff_ffff;
     for (int unsigned kind = 0; kind < NumKind; kind++) begin
-      longint unsigned bits;
-      bits = ((64'(Width) + 64'(KindWidth[kind]) - 64'd1) / 64'(KindWidth[kind]))
+      longint unsigned area;
+      area = ((64'(Width) + 64'(KindWidth[kind]) - 64'd1) / 64'(KindWidth[kind]))
              * ((64'(Depth) + 64'(KindDepth[kind]) - 64'd1) / 64'(KindDepth[kind]))
-             * 64'(KindWidth[kind] * KindDepth[kind]);
-      if (bits < best_bits) begin
+             * KindArea[kind];
+      if (area < best_area) begin
         best = kind;
-        best_bits = bits;
+        best_area = area;
       end
     end
     return best;
@@ -71,7 +76,10 @@ module bsp_ram_1r1w #(
 
     for (genvar r = 0; r < Rows; r++) begin : g_rows
       for (genvar c = 0; c < Cols; c++) begin : g_cols
+        // Bits above the kind's width are tied off in the tile
+        /* verilator lint_off UNUSEDSIGNAL */
         logic [63:0] tile_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
 
         bsp_macro_1r1w #(
             .Kind(Kind)
