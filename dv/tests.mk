@@ -26,7 +26,7 @@ $(TB_F): $(TB_RTL_ROOT)/rtl/bsp_ep.f
 	  grep -q "$$(basename $$p)" $< || echo "$$p"; done); \
 	awk -v extra="$$extra" '{ print } /rtl\/pkg\/bsp_pkg.sv/ && extra != "" { print extra }' $< > $@
 
-$(TB_BIN): $(TB_SOURCES) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
+$(TB_BIN): $(TB_SOURCES) dv/tests/bsp_tests_more.sv $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
 	@echo "Building the testbench in $(TB_DIR)"
 	@mkdir -p $(TB_DIR)
 	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(TB_SOURCES) \

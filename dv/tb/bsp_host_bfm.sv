@@ -98,6 +98,30 @@ module bsp_host_bfm
   int unsigned reads_seen;
   int unsigned writes_seen;
 
+  // Reads and writes as accepted, reads with their tags
+  typedef struct {
+    int tag;
+    int func;
+    addr_t start;
+    int bytes;
+    longint unsigned cycle;
+  } read_note_t;
+
+  read_note_t read_log[$];
+  read_note_t write_log[$];
+
+  // One armed read whose completions are held back and sent late
+  typedef struct {
+    cpl_tlp_t tlp;
+    longint unsigned send_cycle;
+  } late_cpl_t;
+
+  addr_t late_base;
+  addr_t late_size = 0;
+  longint unsigned late_delay;
+  late_cpl_t late_cpls[$];
+  int unsigned late_sent;
+
   // Drop everything in flight, as the controller does on reset
   function automatic void drop_pending();
     reads.delete();
@@ -105,6 +129,7 @@ module bsp_host_bfm
     tag_busy.delete();
     writes.delete();
     beats.delete();
+    late_cpls.delete();
   endfunction
 
   function automatic bit func_enabled(int func);
@@ -307,6 +332,24 @@ module bsp_host_bfm
     end
   endfunction
 
+  // Plan a read in full, ignoring injected errors, and hold its completions back
+  function automatic void hold_late(host_read_t rd);
+    host_err_t saved[$] = host_errors;
+    host_errors.delete();
+    plan_read(rd);
+    host_errors = saved;
+    foreach (read_cpls[rd.tag][i]) begin
+      late_cpl_t entry;
+      entry.tlp = read_cpls[rd.tag][i];
+      entry.send_cycle = cycle + late_delay;
+      late_cpls.push_back(entry);
+    end
+    read_cpls.delete(rd.tag);
+    tag_busy.delete(rd.tag);
+    dropped_reads++;
+    late_size = 0;
+  endfunction
+
   // Take one read request
   function automatic void accept_read(hdr_t hdr, int func, addr_t start, int bytes);
     mem_hdr_t h = mem_hdr_t'(hdr);
@@ -335,7 +378,9 @@ module bsp_host_bfm
     rd.ready_cycle = cycle + longint'(latency) + longint'(rng.below(latency_jitter + 1));
     tag_busy[tag] = 1;
     reads.push_back(rd);
-    plan_read(rd);
+    read_log.push_back('{tag, func, start, bytes, cycle});
+    if (late_size != 0 && start >= late_base && start < late_base + late_size) hold_late(rd);
+    else plan_read(rd);
   endfunction
 
   // Apply one write once all its beats are here
@@ -374,6 +419,7 @@ module bsp_host_bfm
       end
     end
     writes_seen++;
+    write_log.push_back('{-1, wr.func, start, bytes, cycle});
     if (!host_allowed(wr.func, start, addr_t'(bytes), 1)) begin
       tb_error($sformatf("isolation: write by f%0d to %h+%0d outside its writable memory",
                          wr.func, start, bytes));
@@ -466,6 +512,12 @@ module bsp_host_bfm
   // Pick a ready completion, random across tags, in order within a tag
   function automatic bit pick_completion();
     int ready[$];
+    if (late_cpls.size() > 0 && late_cpls[0].send_cycle <= cycle) begin
+      late_cpl_t entry = late_cpls.pop_front();
+      current = entry.tlp;
+      late_sent++;
+      return 1;
+    end
     foreach (reads[i])
       if (reads[i].ready_cycle <= cycle && read_cpls.exists(reads[i].tag) &&
           read_cpls[reads[i].tag].size() > 0)

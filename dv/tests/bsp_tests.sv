@@ -1394,4 +1394,6 @@ module bsp_tests;
   `BSP_TEST("test_flr_during_stalled_invalidation", test_flr_during_stalled_invalidation)
   `BSP_TEST("test_quota_raise_minimum_full_buffer", test_quota_raise_minimum_full_buffer)
 
+`include "dv/tests/bsp_tests_more.sv"
+
 endmodule
