@@ -158,7 +158,7 @@ module bsp_queue_fetch
   always_comb begin
     for (int i = 0; i < NumFetchTag; i++) begin
       idle_vec[i] = state_q[i] == F_IDLE;
-      xlat_vec[i] = state_q[i] == F_XLAT;
+      xlat_vec[i] = state_q[i] == F_XLAT && !func_teardown_i[func_q[i]];
       send_vec[i] = state_q[i] == F_SEND;
       done_vec[i] = state_q[i] == F_DONE;
     end
@@ -279,6 +279,15 @@ module bsp_queue_fetch
           pa_q[rsp_id] <= rsp_pa;
           epoch_q[rsp_id] <= xrsp_i.leaf.epoch;
           xfunc_q[rsp_id] <= xrsp_i.leaf.func;
+        end
+      end
+
+      // End a fetch of a function in teardown before its lookup, because a fresh table walk
+      // would hold the teardown for several host round trips
+      for (int i = 0; i < NumFetchTag; i++) begin
+        if (state_q[i] == F_XLAT && func_teardown_i[func_q[i]]) begin
+          state_q[i] <= F_DONE;
+          status_q[i] <= ST_GATE_DROP;
         end
       end
 
