@@ -1089,7 +1089,8 @@ module bsp_tests;
     longint unsigned start;
     longint unsigned stop;
     int funcs = 64;
-    int per_queue = 8;
+    // Fill each 16-entry ring, so the measurement window holds whole windows after settling
+    int per_queue = 15;
     bit any_done = 0;
     set_budget(3_000_000);
     init_dut();

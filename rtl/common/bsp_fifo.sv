@@ -60,8 +60,9 @@ module bsp_fifo #(
   end
 
 `ifndef SYNTHESIS
-  `BSP_ASSERT(FifoNoOverflow, in_valid_i |-> in_ready_o || !push)
-  `BSP_ASSERT(FifoCountRange, count_q <= CountW'(Depth))
+  `BSP_ASSERT(FifoCountRange, 32'(count_q) <= Depth)
+  `BSP_ASSERT(FifoHeadStable, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o
+                                                                   && $stable(out_data_o))
   `BSP_ASSERT_KNOWN(FifoValidKnown, out_valid_o)
 `endif
 

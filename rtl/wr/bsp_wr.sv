@@ -84,6 +84,7 @@ module bsp_wr
     logic [BeatCountW-1:0] first_beats;
     logic [5:0] shift;
     logic skip;
+    logic direct;
   } read_job_t;
 
   // Request ready to leave
@@ -206,6 +207,7 @@ module bsp_wr
       chk_job_q.first_beats <= first_beats;
       chk_job_q.shift <= sum_axi_addr_q[5:0] - sum_job_q.host_addr[5:0];
       chk_job_q.skip <= !delta_neg;
+      chk_job_q.direct <= (sum_axi_addr_q[5:0] == sum_job_q.host_addr[5:0]);
       chk_axi_addr_q <= sum_axi_addr_q[DevAddrW-1:6];
       chk_first_beats_q <= first_beats;
     end
@@ -287,19 +289,27 @@ module bsp_wr
   logic [2*DataW-1:0] window;
   logic rd_done;
   status_e rd_status;
+  logic [BeatCountW-1:0] in_count_next, out_count_next;
+  logic rd_err_now;
 
   assign flush = rd_valid && !rd_job.failed && (in_count_q == rd_job.in_beats)
                  && (out_count_q != rd_job.job.out_beats);
   assign axi_rready_o = rd_valid && !rd_job.failed && (in_count_q != rd_job.in_beats);
   assign beat_in = axi_rvalid_i && axi_rready_o;
   assign window = {(flush ? data_t'('0) : axi_rdata_i), prev_q};
-  assign stage_wdata = data_t'(window >> {rd_job.shift, 3'b000});
-  assign stage_write = flush || (beat_in && (in_count_q != '0 || !rd_job.skip));
+  assign stage_wdata = rd_job.direct ? axi_rdata_i : data_t'(window >> {rd_job.shift, 3'b000});
+  assign stage_write = flush
+                       || (beat_in && (in_count_q != '0 || !rd_job.skip || rd_job.direct));
+
+  // End a request in the cycle of its last staging write, so the next one streams on
+  assign in_count_next = in_count_q + BeatCountW'(beat_in);
+  assign out_count_next = out_count_q + BeatCountW'(stage_write);
+  assign rd_err_now = rd_err_q || (beat_in && axi_rresp_i[1]);
   assign rd_done = rd_valid && emit_fifo_ready
-                   && (rd_job.failed || ((in_count_q == rd_job.in_beats)
-                                         && (out_count_q == rd_job.job.out_beats)));
+                   && (rd_job.failed || ((in_count_next == rd_job.in_beats)
+                                         && (out_count_next == rd_job.job.out_beats)));
   assign rd_pop = rd_done;
-  assign rd_status = rd_job.failed ? ST_APERTURE : (rd_err_q ? ST_AXI_ERR : ST_OK);
+  assign rd_status = rd_job.failed ? ST_APERTURE : (rd_err_now ? ST_AXI_ERR : ST_OK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,7 +453,7 @@ module bsp_wr
   assign read_first = (beat_q == '0);
   assign read_last = (beat_q == data_job.beats - 1'b1);
   assign stage_read = data_valid && data_job.send && !bank_clash
-                      && ((2'(out_count) + 2'(read_pending_q)) < 2'd2);
+                      && ((3'(out_count) + 3'(read_pending_q)) < 3'd3);
   assign data_pop = skip_lines || (stage_read && read_last);
 
   // Mark the lanes that carry payload
@@ -502,7 +512,7 @@ module bsp_wr
   // Payload skid buffer
   bsp_fifo #(
       .Width($bits(rq_beat_t)),
-      .Depth(2)
+      .Depth(3)
   ) u_out_fifo (
       .clk_i,
       .rst_ni,
