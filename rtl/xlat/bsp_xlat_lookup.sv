@@ -513,7 +513,8 @@ module bsp_xlat_lookup
         rsp_valid_q[p3_q.client] <= 1'b1;
         rsp_q <= rsp;
       end
-      fault_valid_q <= respond && rsp.fault != XF_NONE;
+      // The scheduler logs its own faults with the queue, and MSI-X logs FK_MSIX_XLAT
+      fault_valid_q <= respond && rsp.fault != XF_NONE && p3_q.client == client_t'(XC_QUEUE);
       fault_q.func  <= p3_q.func;
       fault_q.qnum  <= '0;
       fault_q.kind  <= FK_XLAT;

@@ -168,7 +168,8 @@ module tb_xlat;
         return;
       end
     end else begin
-      if (got.fault != XF_NONE) fault_responses++;
+      // Only the queue client's faults are logged by the unit itself
+      if (got.fault != XF_NONE && c == int'(XC_QUEUE)) fault_responses++;
       if (got.fault == XF_NONE && got.leaf.epoch != epoch[asked.func]) begin
         fail($sformatf(
              "leaf epoch %0d, function %0d is at %0d", got.leaf.epoch, asked.func, epoch[asked.func]
@@ -706,7 +707,7 @@ module tb_xlat;
     lookup(2, 4, Region4K, 0, got);
     if (got.fault != XF_INVALID) fail("empty root not reported");
     repeat (4) @(negedge clk);
-    if (fault_events - events != 11) fail($sformatf("%0d fault events", fault_events - events));
+    if (fault_events - events != 4) fail($sformatf("%0d fault events", fault_events - events));
     forget_answers();
   endtask
 
