@@ -7,7 +7,7 @@ RTL_F := $(BSP_ROOT)/rtl/bsp_ep.f
 VLT := $(BSP_ROOT)/rtl/lint/verilator.vlt
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model synth clean
+.PHONY: all lint elab test model formal mutants synth clean
 
 all: lint elab test
 
@@ -35,6 +35,14 @@ test:
 
 model:
 	@$(MAKE) -f formal/murphi/model.mk model
+
+# SymbiYosys proofs at the reduced sizes
+formal:
+	@$(MAKE) -f formal/sby/formal.mk formal
+
+# Planted faults of dv/mutants.tsv, each on a copy of the tree
+mutants:
+	scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)
