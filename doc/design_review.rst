@@ -19,118 +19,118 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - A tag stays owned until the drain has taken its entry and line list.
      - ``test_h2d_tag_held_through_drain`` (AXI write backpressure while other functions read), tag ownership proof
-     - not yet run
+     - passes; tag ownership proof bounded (depth 12 pool, 13 unit)
    * - R2
      - Every read fitted its function's guaranteed minimum and skipped the DRR, so weights had no effect. A weight-1 function got about 2.3 times its share and a weight-8 function about half.
      - high
      - The minimum bypass applies only when the deficit covers the request, and an idle function's deficit rests at one maximum request.
      - ``test_fairness_weights_with_minimums``
-     - not yet run
+     - passes (reads)
    * - R3
      - A record translated before an invalidation waited for the RQ header channel. The barrier did not ask bsp_queue, completed, and the record then wrote a page the host had already reused. A translated fetch waiting for a tag failed the same way.
      - high
      - Every unit that can hold a translated request, bsp_queue included, reports old-epoch holdings to the barrier.
      - ``test_inv_barrier_held_record_and_fetch``, barrier proof
-     - not yet run
+     - passes; barrier proof unbounded
    * - R4
      - 16 fetch tags over a 1,090-cycle round trip, with slots freed one at a time, could not supply a descriptor every 36 cycles in both directions at 90%.
      - high
      - 32 fetch tags with at most 4 per function, and 512 descriptor slots with 4 guaranteed and at most 64 per function.
      - ``test_throughput_both_directions``
-     - not yet run
+     - passes (92.4% and 94.3%)
    * - R5
      - All records went through one ordered path. A record whose ring lookup missed held every function's records and messages for a walk, and a tenant with an unmapped completion ring could hold them for good, pushing the small copy past 3,000 cycles.
      - high
      - Records keep order per queue only, a waiting record holds only its own function, and MSI-X is raised when RQ accepts the record.
      - ``test_small_copy_latency_faulting_ring``
-     - not yet run
+     - passes (1,447 cycles)
    * - R6
      - Raising a minimum in mid-traffic let a function take more lines than exist, since lines are taken as data arrives. The pool ran dry, RC stalled and every function waited for timeouts.
      - high
      - Every admission also checks the total against what exists, and shared grants stop while shared use is above the new shared size.
      - ``test_quota_raise_minimum_full_buffer``, assertion that lines counted never exceed 1,024
-     - not yet run
+     - passes
    * - R7
      - Invalidations ran one at a time to the end of their barrier. A function with a dropped completion held every later invalidation, another VF's FLR included, for a full timeout. Several FLRs swept the cache in series (5 x 128 cycles, past 600), and a full command queue could stall the register bus.
      - high
      - Each function drains in its own state after the epoch flip and the engine moves on. One sweep serves every pending function command, FLRs use per-function request bits, and the PF command queue works on credits and refuses writes when full.
      - ``test_flr_during_stalled_invalidation``, ``test_flr_several_vfs``, ``test_inv_queue_overflow``
-     - not yet run
+     - passes
    * - R8
      - A walk that started in the same cycle as an invalidation's first step read a stale upper-level entry, escaped the stale marking and filled a stale leaf after the invalidation reported done.
      - high
      - A walk records its epoch at start, a walk starting in that cycle is marked stale, and a stale walk or one whose epoch changed neither fills nor returns.
      - Translation pipeline model (``make model``), ``test_inv_races_walk``
-     - not yet run
+     - model passes; test passes
    * - R9
      - A queue halt freed the slot of a later, discarded descriptor while its reads were in flight. After a restart a new descriptor took the slot and retired on the old reads' write responses, so its record reached the host before its data.
      - high
      - A discarded descriptor keeps its slot until its requests finish, and a restart waits for that behind the BUSY bit.
      - ``test_halt_restart_reads_in_flight``
-     - not yet run
+     - passes
    * - R10
      - A doorbell overtook an earlier posted RESTART write to its queue, found the queue halted and was lost, so the queue hung. A read could also pass an earlier write.
      - high
      - CQ requests are applied in arrival order, doorbells and queue registers share one ordered path, and a halted queue still takes doorbells.
      - ``test_restart_then_doorbell``
-     - not yet run
+     - passes
    * - R11
      - DRR credited one quantum per visit and needed a pick, an add and a compare for each visit, which held throughput near 50% at weight 1.
      - high
      - The pick chooses only among functions whose deficit covers their next request, and every deficit is raised at once when none can send.
      - ``test_throughput_weight_one``
-     - not yet run
+     - no separate test yet
    * - R12
      - Each doorbell of a storming VF read and wrote the single-port queue-state SRAM, starving every function's prefetch and retirement and backing up CQ.
      - high
      - Tails live in their own 1R1W array, and ring sizes and pending bits in flops, so a doorbell never touches the queue-state SRAM.
      - ``test_doorbell_storm`` (other functions' share and MMIO read latency measured)
-     - not yet run
+     - passes
    * - R13
      - With host and device offsets that differ modulo 64, each 512-byte read drains in 9 AXI beats, a ceiling of 88.9%.
      - medium
      - None. The throughput target uses aligned 4 KiB blocks, and misaligned copies are documented with a ceiling of 8/9 of the rate.
      - ``test_throughput_misaligned``, reported against 88.9%
-     - not yet run
+     - passes (89.2%)
    * - R14
      - A tenant whose fetches the host never answers could hold most fetch tags for two timeout periods each and delay another function's small copy.
      - medium
      - At most 4 fetch tags per function (R4).
      - ``test_small_copy_latency_fetch_drop``
-     - not yet run
+     - passes (1,445 cycles)
    * - R15
      - After a reset in mid-traffic every tag is reusable without quarantine, so a late completion from before the reset could match a new read.
      - medium
      - The block is reset together with the controller's transaction layer, which drops its pending completions. The rule is stated in Bowsprit endpoint interface, section Clock and reset.
      - ``test_reset_in_traffic`` (host model drops its pending completions, then an access in the first cycle after initialization)
-     - not yet run
+     - passes
    * - S1
      - A tenant writes any host address into its own MSI-X table, and the message, sent untranslated, writes that address with the tenant's requester ID.
      - high
      - The message address is translated through the function's own translation with write permission. A failed lookup sends nothing and raises FK_MSIX_XLAT.
      - ``test_msix_address_translated``
-     - not yet run
+     - passes
    * - S2
      - A poisoned completion ended its read and freed the tag while the rest of the read was still coming, so the later completions could match the tag's next owner.
      - high
      - A poisoned completion does not end the read. The tag stays busy and discards data until every byte has arrived or the read times out, and the descriptor then ends with ST_POISON.
      - ``test_cpl_poison_split_read``
-     - not yet run
+     - passes
    * - S3
      - With the CC FIFO full, an MMIO read waiting for CC space blocked CQ, so doorbells and other posted writes stalled behind it, and the link could deadlock when the host's completions waited behind those writes.
      - high
      - Non-posted credits. ``cq_np_ok_o`` is high only while CC space is reserved for one more read (8 reservations), and the controller holds reads back while letting posted writes pass.
      - ``test_mmio_np_credits_cc_stall``
-     - not yet run
+     - passes
    * - S4
      - Eight walkers, each fetching a single 8-byte entry per round trip, give about eight new 4 KiB leaves per 1,090 cycles, far below the 4 KiB copy rate of 64 functions in both directions.
      - high
      - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with up to eight neighbouring leaves, so one walk serves 32 KiB of a sequential copy.
      - ``test_throughput_translation_misses``
-     - not yet run
+     - no separate test yet
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high
      - Per-function state is held behind valid bits in flops and cleared by a one-cycle scrub pulse, so any number of functions scrub at once.
      - ``test_flr_several_vfs`` (FLR done within 600 cycles for each)
-     - not yet run
+     - passes (150 cycles)

@@ -1,0 +1,109 @@
+# bowsprit-ep
+
+bowsprit-ep is the function layer of a PCIe Gen5 x8 SR-IOV endpoint, written in SystemVerilog. It serves one
+physical function and 63 virtual functions, each with 16 DMA copy queues. Every function has its own I/O address
+translation, device aperture, MSI-X table and share of the 256 read tags and the 64 KiB completion buffer. The block
+sits between the PCIe controller's four 512-bit transaction-layer streams and a 512-bit AXI4 manager into on-chip
+memory, on one 480 MHz clock.
+
+```
+                 +--------------------------------------------------------------+
+  CQ  ---------> | bsp_regs ---- register bus ---> queue, xlat, sched, cpl,      |
+  CC  <--------- |    |                            msix, func                   |
+                 |    v                                                         |
+                 | bsp_queue -- work --> bsp_sched -- RQ header/data ---------->| RQ
+                 |  (rings,      ^  \      | DRR, quotas, gate                 |
+                 |  records)     |   \     v                                   |
+                 |    ^     bsp_xlat  \  bsp_wr --- AXI AR/R <------------------| AXI
+  RC  ---------> | bsp_cpl (tags, buffer, drain) ---- AXI AW/W/B ------------->|
+                 | bsp_msix (tables, PBA)     bsp_func (FLR, faults, apertures)|
+  sideband <---> |                                                             |
+                 +--------------------------------------------------------------+
+```
+
+## Features
+
+- CQ decode by function and BAR, in arrival order, with non-posted credits so doorbells never wait on CC.
+- 1,024 queues (16 per function) with descriptor prefetch, in-order retirement, completion records, fences, halt
+  and restart.
+- Three-level I/O translation with 4 KiB, 2 MiB and 1 GiB leaves, a 1,024-entry 8-way leaf cache, 64-entry large-leaf
+  and upper-level caches tagged by function, eight walkers, bypass mode and invalidation with a drain barrier.
+- Weighted deficit round robin per direction, tag and line quotas with minimums and a shared pool, reserved walk and
+  fetch tags, and a last-moment permission gate on every RQ header.
+- Completion reassembly across RCB splits and tags, per-tag timeout with quarantine, byte realignment to AXI bursts.
+- D2H path with AXI reads, staging and MWr generation in grant order.
+- Per-function MSI-X tables and PBA, FLR and bus-master teardown, fault status and a PF fault log.
+
+The interface, registers and error rules are specified in `doc/interface.rst`. The review findings and the tests
+that cover them are in `doc/design_review.rst`. Software sees the block through `sw/include/bsp_regs.h`.
+
+## Using it
+
+| Command | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full-size and reduced-size builds |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make test` | Unit testbenches and the top-level testbench against the reference model |
+| `make model` | Murphi models of the tag lifecycle and the invalidation pipeline (needs `rumur`) |
+| `make synth` | ASAP7 synthesis and timing at the slow corner |
+
+The test command used by CI is `make test`, after `make lint` and `make elab`.
+
+## Measured results
+
+Figures come from the top-level tests that `make test` runs (seed 1), with the host model answering after 600 cycles and
+returning at most 15 completion beats in 16, MPS 256 and MRRS 512. A figure that misses its target is also in the
+known-issues list below.
+
+| Target | Requirement | Measured | Test |
+| --- | --- | --- | --- |
+| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 92.4% | `test_throughput_both_directions` |
+| D2H rate, same run | at least 90% | 94.3% | `test_throughput_both_directions` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.2% | `test_throughput_misaligned` |
+| Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
+| 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,445 and 1,447 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
+
+Synthesis (`make synth`) has not produced a full-size netlist yet. Run unit by unit from the same configuration
+and constraints, bsp_wr (64,259 cells, 4 macros) has +493 ps and bsp_regs (12,600 cells) +559 ps of setup slack at
+the slow corner before placement. The other units did not finish synthesis in the time given to them. The details
+are in `doc/synthesis.rst`.
+
+## Verification
+
+The top-level testbench (dv/tb, dv/tests) drives bsp_ep through bus-functional models of the controller's streams,
+the sideband and an AXI4 memory with random backpressure. The host model splits completions at the 64-byte RCB,
+reorders them across tags and injects UR, CA, poison and drops. A transaction-level reference model
+(dv/model/bsp_ref_pkg.sv), written from `doc/interface.rst`, predicts memory bytes, records, interrupts and faults.
+bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions are on in every run.
+
+| Check | Command | In CI | Result |
+| --- | --- | --- | --- |
+| Lint, full and reduced size | `make lint` | yes | clean |
+| Elaboration | `make elab` | yes | clean |
+| Unit and top-level tests | `make test` | yes | all pass except the known issues below |
+| Murphi models | `make model` | no | both pass (5 s and 30 s) |
+| SymbiYosys proofs | `make formal` | no, about 45 minutes | barrier unbounded; tag, line and stale-walk properties bounded (depths in formal/sby/README.rst) |
+| Planted faults | `make mutants` | no | 30 drawn in dv/mutants.tsv, none run yet |
+| Synthesis | `make synth` | no | see above |
+
+## Known issues
+
+- `test_copy_crosses_4k_and_2m` fails because the test is wrong. Its D2H copies overwrite the sources of its H2D
+  copies in another queue with no fence, which the specification leaves order-free. The H2D copies alone pass.
+- `test_fault_log_fields` failed on a double FK_XLAT entry. The design now logs FK_XLAT once per faulting lookup, but
+  the test has not been rerun since that change, so it stays listed.
+- The host model returns read data when the read's header is accepted, so a read can pass an earlier posted write
+  whose payload has not arrived yet. PCIe keeps that order, so tests may miss an ordering fault there.
+- The requirement that other functions keep 95% of their share during an FLR is not measured. Fairness is measured
+  for reads only, not for writes.
+- Coverage is not collected, and formal and mutant runs are not yet part of CI.
+- The full-size design has not been synthesized or timed. Only bsp_wr and bsp_regs were timed alone (positive
+  slack). bsp_cpl_tags keeps two flop arrays of 6,144 and 4,864 bits outside the RAM wrappers, which the flow refuses
+  without raising its memory limit.
+- An FLR while another function fills the completion buffer under AXI backpressure can exceed 600 cycles, because the
+  drain is in order. No test exercises it yet.
+- A table walk stale-marked by an FLR's invalidation still waits for its host read, so an FLR that starts just after
+  such a read is issued can take about one host round trip longer than 600 cycles.
+- Completion faults of the queue client carry queue 0, because bsp_xlat does not know the queue.
+- A single queue keeps one descriptor fetch outstanding, so one function alone on one queue does not reach full rate.
