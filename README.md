@@ -106,4 +106,8 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 - A table walk stale-marked by an FLR's invalidation still waits for its host read, so an FLR that starts just after
   such a read is issued can take about one host round trip longer than 600 cycles.
 - Completion faults of the queue client carry queue 0, because bsp_xlat does not know the queue.
+- Throughput with a translation miss on every 4 KiB copy (each copy on a new page) is not measured. The
+  throughput test warms its translations first.
+- FLR of all 63 VFs at once is not tested. The scrub clears valid bits in one cycle, and four VFs together
+  finish in 150 cycles.
 - A single queue keeps one descriptor fetch outstanding, so one function alone on one queue does not reach full rate.
