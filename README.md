@@ -91,8 +91,6 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 
 - `test_copy_crosses_4k_and_2m` fails because the test is wrong. Its D2H copies overwrite the sources of its H2D
   copies in another queue with no fence, which the specification leaves order-free. The H2D copies alone pass.
-- `test_fault_log_fields` failed on a double FK_XLAT entry. The design now logs FK_XLAT once per faulting lookup, but
-  the test has not been rerun since that change, so it stays listed.
 - The host model returns read data when the read's header is accepted, so a read can pass an earlier posted write
   whose payload has not arrived yet. PCIe keeps that order, so tests may miss an ordering fault there.
 - The requirement that other functions keep 95% of their share during an FLR is not measured. Fairness is measured
