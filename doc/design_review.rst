@@ -43,7 +43,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Records keep order per queue only, a waiting record holds only its own function, and MSI-X is raised when RQ accepts the record.
      - ``test_small_copy_latency_faulting_ring``
-     - passes (1,447 cycles)
+     - passes (1,403 cycles)
    * - R6
      - Raising a minimum in mid-traffic let a function take more lines than exist, since lines are taken as data arrives. The pool ran dry, RC stalled and every function waited for timeouts.
      - high
@@ -97,7 +97,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - medium
      - At most 4 fetch tags per function (R4).
      - ``test_small_copy_latency_fetch_drop``
-     - passes (1,445 cycles)
+     - passes (1,425 cycles)
    * - R15
      - After a reset in mid-traffic every tag is reusable without quarantine, so a late completion from before the reset could match a new read.
      - medium

@@ -61,7 +61,7 @@ known-issues list below.
 | D2H rate, same run | at least 90% | 94.3% | `test_throughput_both_directions` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.2% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
-| 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,445 and 1,447 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,425 and 1,403 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
 
 Synthesis (`make synth`) has not produced a full-size netlist yet. Run unit by unit from the same configuration
