@@ -154,7 +154,7 @@ module bsp_cpl
   logic issue_take;
   logic rx_fetch_cpl_valid;
   fetch_cpl_t rx_fetch_cpl;
-  logic dropped_valid, dropped_pop;
+  logic dropped_valid, dropped_pop, dropped_ready;
   logic [FetchIdW-1:0] dropped_id;
 
   assign issue_take = rd_issue_valid_i && !rd_issue_i.dropped;
@@ -168,7 +168,7 @@ module bsp_cpl
       .rst_ni,
       .clear_i    (1'b0),
       .in_valid_i (rd_issue_valid_i && rd_issue_i.dropped),
-      .in_ready_o (),
+      .in_ready_o (dropped_ready),
       .in_data_i  (FetchIdW'(rd_issue_i.owner)),
       .out_valid_o(dropped_valid),
       .out_ready_i(dropped_pop),
@@ -483,6 +483,7 @@ module bsp_cpl
   `BSP_ASSERT_KNOWN(FaultKnown, fault_valid_o)
   `BSP_ASSERT(IssueClassRange, rd_issue_valid_i |-> rd_issue_i.tclass != 2'd3)
   `BSP_ASSERT(NoIssueBeforeInit, rd_issue_valid_i |-> init_done_q)
+  `BSP_ASSERT(DroppedNeverLost, rd_issue_valid_i && rd_issue_i.dropped |-> dropped_ready)
   `BSP_ASSERT(DroppedOnlyFetch, rd_issue_valid_i && rd_issue_i.dropped |-> rd_issue_i.tclass == TC_FETCH)
   `BSP_ASSERT(RcOnlyAfterInit, rc_valid_i && rc_ready_o |-> init_done_q)
 `endif
