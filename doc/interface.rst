@@ -1231,7 +1231,7 @@ Status codes
 Fault kinds
 -----------
 
-Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into the PF fault log. A fault entry carries the function, the queue (0 where none applies), the kind and an address.
+Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into the PF fault log. A fault entry carries the function, the queue, the kind and an address. The queue is the one whose request or register failed: the descriptor's queue for a fetch, a record, a data read or write and any lookup made for them. It is 0 for faults that belong to no queue (FK_MMIO outside the queue registers, FK_CPL_UNEXPECTED, table reads and FK_MSIX_XLAT, because a message belongs to a vector).
 
 .. list-table:: Fault kinds
    :header-rows: 1
@@ -1286,7 +1286,7 @@ Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into t
      - Message dropped on a failed lookup
      - Message address
 
-A table read that fails raises the matching FK_CPL kind for the PF (queue 0), and every lookup that was waiting on it faults with FK_XLAT for its own function.
+A table read that fails raises the matching FK_CPL kind for the PF (queue 0), and every lookup that was waiting on it faults with FK_XLAT for its own function and queue.
 
 Table reads are the PF's own requests. While the PF has no bus mastering or is in teardown they wait, and so do the lookups that miss. A descriptor fetch that reaches the RQ gate after its function lost bus mastering or entered teardown is dropped with FK_GATE_DROP, and the fetch ends as a failed fetch with ST_GATE_DROP.
 
@@ -1414,7 +1414,7 @@ Teardown of a function starts on an FLR request, a bus-master clear, or the VF l
 
 Requests of the function that were already queued may reach the RQ gate and be dropped there with FK_GATE_DROP, and the number of such entries is not specified.
 
-For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f. Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them.
+For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion or timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them.
 
 For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. Teardown ends when the drain is over. When bus mastering is set again, you restart the queues.
 

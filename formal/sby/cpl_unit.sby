@@ -13,12 +13,13 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DBSP_SMALL -DSYNTHESIS -I . bsp_pkg.sv bsp_fifo.sv bsp_ram_1p.sv bsp_ram_1r1w.sv bsp_macro_1p.sv bsp_macro_1r1w.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bsp_fakeram_model.sv bsp_fakeregfile_model.sv bsp_cpl_pkg.sv bsp_cpl_pool.sv bsp_cpl_tags.sv bsp_cpl_rx.sv bsp_cpl_sweep.sv bsp_cpl_bank.sv bsp_cpl_buffer.sv bsp_cpl_drain.sv bsp_cpl.sv bsp_cpl_props.sv --top bsp_cpl
+read_slang -DBSP_SMALL -DSYNTHESIS -I . bsp_pkg.sv bsp_ram_pkg.sv bsp_fifo.sv bsp_ram_1p.sv bsp_ram_1r1w.sv bsp_macro_1p.sv bsp_macro_1r1w.sv fakeram7_256x256.sv fakeram7_64x256.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv bsp_fakeram_model.sv bsp_fakeregfile_model.sv bsp_cpl_pkg.sv bsp_cpl_pool.sv bsp_cpl_tags.sv bsp_cpl_rx.sv bsp_cpl_sweep.sv bsp_cpl_bank.sv bsp_cpl_buffer.sv bsp_cpl_drain.sv bsp_cpl.sv bsp_cpl_props.sv --top bsp_cpl
 prep -top bsp_cpl
 
 [files]
 ../../rtl/include/bsp_assert.svh
 ../../rtl/pkg/bsp_pkg.sv
+../../rtl/common/bsp_ram_pkg.sv
 ../../rtl/common/bsp_fifo.sv
 ../../rtl/common/bsp_ram_1p.sv
 ../../rtl/common/bsp_ram_1r1w.sv

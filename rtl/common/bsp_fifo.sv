@@ -61,8 +61,7 @@ module bsp_fifo #(
 
 `ifndef SYNTHESIS
   `BSP_ASSERT(FifoCountRange, 32'(count_q) <= Depth)
-  `BSP_ASSERT(FifoHeadStable, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o
-                                                                   && $stable(out_data_o))
+  `BSP_ASSERT_STABLE(FifoHeadStable, out_valid_o, out_ready_i || clear_i, out_data_o)
   `BSP_ASSERT_KNOWN(FifoValidKnown, out_valid_o)
 `endif
 

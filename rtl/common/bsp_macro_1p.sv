@@ -13,7 +13,7 @@ module bsp_macro_1p #(
     output logic [MaxWidth-1:0] rdata_o
 );
 
-  // Select the macro by kind; widths and depths follow bsp_ram_1p's table
+  // Select the macro by kind, in the order of the bsp_ram_pkg tables
   if (Kind == 0) begin : g_256x256
     fakeram7_256x256 u_macro (
         .clk   (clk_i),

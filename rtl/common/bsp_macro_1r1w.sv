@@ -14,7 +14,7 @@ module bsp_macro_1r1w #(
     input  logic [MaxWidth-1:0] wr_data_i
 );
 
-  // Select the macro by kind; widths and depths follow bsp_ram_1r1w's table
+  // Select the macro by kind, in the order of the bsp_ram_pkg tables
   if (Kind == 0) begin : g_128x64
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),

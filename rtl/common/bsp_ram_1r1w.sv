@@ -1,6 +1,8 @@
 // Two-port RAM wrapper, one read and one write port
 
-module bsp_ram_1r1w #(
+module bsp_ram_1r1w
+  import bsp_ram_pkg::*;
+#(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 256,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
@@ -14,42 +16,13 @@ module bsp_ram_1r1w #(
     input  logic [Width-1:0] wr_data_i
 );
 
-  // Macro table: words and bits of each register-file kind
-  localparam int unsigned NumKind = 3;
-  localparam int unsigned KindDepth[NumKind] = '{128, 64, 32};
-  localparam int unsigned KindWidth[NumKind] = '{64, 64, 46};
-
-  // Placed footprint of each kind with a 2 um halo on every side, in units of 0.0001 um^2.
-  // The kind with the smallest total footprint is picked, not the one with the fewest spare
-  // bits, because small kinds lose area to their halos and their extra rows widen the read mux.
-  localparam longint unsigned KindArea[NumKind] = '{4647360, 3955200, 2096640};
-
-  function automatic int unsigned pick_kind();
-    int unsigned best = 0;
-    longint unsigned best_area = 64'hffff_ffff_ffff_ffff;
-    for (int unsigned kind = 0; kind < NumKind; kind++) begin
-      longint unsigned area;
-      area = ((64'(Width) + 64'(KindWidth[kind]) - 64'd1) / 64'(KindWidth[kind]))
-             * ((64'(Depth) + 64'(KindDepth[kind]) - 64'd1) / 64'(KindDepth[kind]))
-             * KindArea[kind];
-      if (area < best_area) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-`ifdef BSP_ASAP7_MACROS
-  localparam bit UseMacro = (Width * Depth > 4096);
-`else
-  localparam bit UseMacro = 1'b0;
-`endif
+  localparam bit UseMacro = use_macro(Width, Depth);
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned Kind = pick_kind();
-    localparam int unsigned TileDepth = KindDepth[Kind];
-    localparam int unsigned TileWidth = KindWidth[Kind];
+    localparam int unsigned Kind = pick_kind(RAM_1R1W, Width, Depth);
+    localparam macro_kind_t Tile = macro_kind(RAM_1R1W, Kind);
+    localparam int unsigned TileDepth = 32'(Tile.depth);
+    localparam int unsigned TileWidth = 32'(Tile.width);
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned TileAddrW = $clog2(TileDepth);

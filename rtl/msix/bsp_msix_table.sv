@@ -5,33 +5,33 @@
 module bsp_msix_table
   import bsp_pkg::*;
 #(
-  localparam int unsigned NumEntry = NumFunc * MsixVectors,
-  localparam int unsigned EntryW = FuncW + MsixVecW
+    localparam int unsigned NumEntry = NumFunc * MsixVectors,
+    localparam int unsigned EntryW   = FuncW + MsixVecW
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Register bus
-  input  logic                                reg_valid_i,
-  input  reg_req_t                            reg_req_i,
-  output logic                                reg_ack_o,
-  output reg_rsp_t                            reg_rsp_o,
+    // Register bus
+    input  logic     reg_valid_i,
+    input  reg_req_t reg_req_i,
+    output logic     reg_ack_o,
+    output reg_rsp_t reg_rsp_o,
 
-  // State kept outside the table
-  input  logic [NumFunc-1:0][MsixVectors-1:0] pending_i,
-  input  func_mask_t                          func_scrub_i,
-  output logic [NumEntry-1:0]                 vector_mask_o,
-  output logic [MsixVecW-1:0]                 inv_vector_o,
-  output logic                                inv_enable_o,
-  output logic [MsixVecW-1:0]                 fault_vector_o,
-  output logic                                fault_enable_o,
+    // State kept outside the table
+    input  logic       [ NumFunc-1:0][MsixVectors-1:0] pending_i,
+    input  func_mask_t                                 func_scrub_i,
+    output logic       [NumEntry-1:0]                  vector_mask_o,
+    output logic       [MsixVecW-1:0]                  inv_vector_o,
+    output logic                                       inv_enable_o,
+    output logic       [MsixVecW-1:0]                  fault_vector_o,
+    output logic                                       fault_enable_o,
 
-  // Entry reads for messages, data one cycle after the grant
-  input  logic                                fill_valid_i,
-  input  logic [EntryW-1:0]                   fill_entry_i,
-  output logic                                fill_ready_o,
-  output host_addr_t                          fill_addr_o,
-  output logic [31:0]                         fill_data_o
+    // Entry reads for messages, data one cycle after the grant
+    input  logic                    fill_valid_i,
+    input  logic       [EntryW-1:0] fill_entry_i,
+    output logic                    fill_ready_o,
+    output host_addr_t              fill_addr_o,
+    output logic       [      31:0] fill_data_o
 );
 
   localparam logic [15:0] TableEnd = FnMsixTable + 16'(MsixVectors * 16);
@@ -39,34 +39,34 @@ module bsp_msix_table
 
   typedef logic [EntryW-1:0] entry_t;
 
-  logic entry_valid_q [NumEntry];
-  logic [NumEntry-1:0] vector_mask_q;
+  logic                        entry_valid_q  [NumEntry];
+  logic   [NumEntry-1:0]       vector_mask_q;
 
   // Storage
 
-  logic                       ram_rd_en;
-  entry_t                     ram_rd_addr;
-  logic [NumWord-1:0]         ram_wr_en;
-  entry_t                     ram_wr_addr;
-  logic [NumWord-1:0][31:0]   ram_wr_data;
-  logic [NumWord-1:0][31:0]   ram_rd_data;
-  logic [NumWord-1:0][31:0]   read_word;
-  logic [NumWord-1:0]         forward_q;
-  logic [NumWord-1:0][31:0]   forward_data_q;
-  logic                       read_valid_q;
+  logic                        ram_rd_en;
+  entry_t                      ram_rd_addr;
+  logic   [ NumWord-1:0]       ram_wr_en;
+  entry_t                      ram_wr_addr;
+  logic   [ NumWord-1:0][31:0] ram_wr_data;
+  logic   [ NumWord-1:0][31:0] ram_rd_data;
+  logic   [ NumWord-1:0][31:0] read_word;
+  logic   [ NumWord-1:0]       forward_q;
+  logic   [ NumWord-1:0][31:0] forward_data_q;
+  logic                        read_valid_q;
 
   for (genvar w = 0; w < NumWord; w++) begin : g_word
     bsp_ram_1r1w #(
-      .Width(32),
-      .Depth(NumEntry)
+        .Width(32),
+        .Depth(NumEntry)
     ) u_ram (
-      .clk_i,
-      .rd_en_i  (ram_rd_en),
-      .rd_addr_i(ram_rd_addr),
-      .rd_data_o(ram_rd_data[w]),
-      .wr_en_i  (ram_wr_en[w]),
-      .wr_addr_i(ram_wr_addr),
-      .wr_data_i(ram_wr_data[w])
+        .clk_i,
+        .rd_en_i  (ram_rd_en),
+        .rd_addr_i(ram_rd_addr),
+        .rd_data_o(ram_rd_data[w]),
+        .wr_en_i  (ram_wr_en[w]),
+        .wr_addr_i(ram_wr_addr),
+        .wr_data_i(ram_wr_data[w])
     );
   end
 
@@ -99,16 +99,16 @@ module bsp_msix_table
 
   // Register decode
 
-  logic       table_sel;
-  logic       pba_sel;
-  logic       pf_vector_sel;
-  logic       high_qword;
-  entry_t     reg_entry;
-  logic       reg_read_q;
-  logic       reg_read_start;
-  logic       table_write;
-  logic [1:0] full_dword;
-  logic       unused_addr_bits;
+  logic         table_sel;
+  logic         pba_sel;
+  logic         pf_vector_sel;
+  logic         high_qword;
+  entry_t       reg_entry;
+  logic         reg_read_q;
+  logic         reg_read_start;
+  logic         table_write;
+  logic   [1:0] full_dword;
+  logic         unused_addr_bits;
 
   assign table_sel = !reg_req_i.mgmt && (reg_req_i.addr >= FnMsixTable)
                      && (reg_req_i.addr < TableEnd);
@@ -171,8 +171,8 @@ module bsp_msix_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inv_vector_o <= '0;
-      inv_enable_o <= 1'b0;
+      inv_vector_o   <= '0;
+      inv_enable_o   <= 1'b0;
       fault_vector_o <= '0;
       fault_enable_o <= 1'b0;
     end else if (reg_valid_i && pf_vector_sel && reg_req_i.write) begin

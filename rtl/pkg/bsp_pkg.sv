@@ -280,6 +280,7 @@ package bsp_pkg;
 
   typedef struct packed {
     func_t func;
+    queue_t qnum;
     host_addr_t iova;
     logic write;
     logic [XlatIdW-1:0] id;

@@ -6,65 +6,65 @@ module bsp_queue_fetch
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Function state
-  input  func_mask_t                         func_bme_i,
-  input  func_mask_t                         func_teardown_i,
-  input  func_mask_t                         epoch_i,
-  input  logic [NumQueue-1:0]                halted_i,
+    // Function state
+    input func_mask_t                func_bme_i,
+    input func_mask_t                func_teardown_i,
+    input func_mask_t                epoch_i,
+    input logic       [NumQueue-1:0] halted_i,
 
-  // Queue engine
-  input  logic                               fetch_op_valid_i,
-  input  fetch_op_t                          fetch_op_i,
-  output logic                               fetch_ready_o,
-  output func_mask_t                         fetch_room_o,
-  output logic [NumFunc-1:0][DescCountW-1:0] fetch_cap_o,
-  output logic                               link_valid_o,
-  input  logic                               link_ready_i,
-  output link_op_t                           link_o,
-  input  logic                               link_done_i,
-  output logic                               chain_valid_o,
-  output slot_t                              chain_prev_o,
-  output slot_t                              chain_next_o,
+    // Queue engine
+    input  logic                                     fetch_op_valid_i,
+    input  fetch_op_t                                fetch_op_i,
+    output logic                                     fetch_ready_o,
+    output func_mask_t                               fetch_room_o,
+    output logic       [NumFunc-1:0][DescCountW-1:0] fetch_cap_o,
+    output logic                                     link_valid_o,
+    input  logic                                     link_ready_i,
+    output link_op_t                                 link_o,
+    input  logic                                     link_done_i,
+    output logic                                     chain_valid_o,
+    output slot_t                                    chain_prev_o,
+    output slot_t                                    chain_next_o,
 
-  // Slot pool
-  input  logic [NumFunc-1:0][DescCountW-1:0] slot_avail_i,
-  output logic                               reserve_valid_o,
-  output quota_event_t                       reserve_o,
-  output logic                               unreserve_valid_o,
-  output quota_event_t                       unreserve_o,
-  input  logic                               alloc_valid_i,
-  input  slot_t                              alloc_slot_i,
-  output logic                               alloc_take_o,
+    // Slot pool
+    input  logic         [NumFunc-1:0][DescCountW-1:0] slot_avail_i,
+    output logic                                       reserve_valid_o,
+    output quota_event_t                               reserve_o,
+    output logic                                       unreserve_valid_o,
+    output quota_event_t                               unreserve_o,
+    input  logic                                       alloc_valid_i,
+    input  slot_t                                      alloc_slot_i,
+    output logic                                       alloc_take_o,
 
-  // Translation
-  output logic                               xreq_valid_o,
-  input  logic                               xreq_ready_i,
-  output xlat_req_t                          xreq_o,
-  input  logic                               xrsp_valid_i,
-  input  xlat_rsp_t                          xrsp_i,
+    // Translation
+    output logic      xreq_valid_o,
+    input  logic      xreq_ready_i,
+    output xlat_req_t xreq_o,
+    input  logic      xrsp_valid_i,
+    input  xlat_rsp_t xrsp_i,
 
-  // Fetch requests and data
-  output logic                               fetch_valid_o,
-  input  logic                               fetch_ready_i,
-  output fetch_req_t                         fetch_o,
-  input  logic                               fetch_cpl_valid_i,
-  input  fetch_cpl_t                         fetch_cpl_i,
+    // Fetch requests and data
+    output logic       fetch_valid_o,
+    input  logic       fetch_ready_i,
+    output fetch_req_t fetch_o,
+    input  logic       fetch_cpl_valid_i,
+    input  fetch_cpl_t fetch_cpl_i,
 
-  // Descriptors written into slots
-  output logic                               slot_write_valid_o,
-  output slot_write_t                        slot_write_o,
-  output logic                               append_valid_o,
-  output ctx_t                               append_ctx_o,
-  output slot_t                              append_slot_o,
+    // Descriptors written into slots
+    output logic        slot_write_valid_o,
+    output slot_write_t slot_write_o,
+    output logic        append_valid_o,
+    output ctx_t        append_ctx_o,
+    output slot_t       append_slot_o,
 
-  // Status
-  output logic                               fault_valid_o,
-  output fault_t                             fault_o,
-  output func_mask_t                         busy_o,
-  output func_mask_t                         old_busy_o
+    // Status
+    output logic       fault_valid_o,
+    output fault_t     fault_o,
+    output func_mask_t busy_o,
+    output func_mask_t old_busy_o
 );
 
   typedef enum logic [2:0] {
@@ -113,7 +113,7 @@ module bsp_queue_fetch
   logic idle_any, xlat_any, send_any, done_any;
   fetch_id_t idle_id, xlat_id, send_id, done_id;
   logic xreq_valid_q, fetch_valid_q;
-  xlat_req_t xreq_q;
+  xlat_req_t  xreq_q;
   fetch_req_t fetch_q;
   logic xreq_load, send_load, send_fail;
 
@@ -166,10 +166,10 @@ module bsp_queue_fetch
     xlat_any = |xlat_vec;
     send_any = |send_vec;
     done_any = |done_vec;
-    idle_id = lowest(idle_vec);
-    xlat_id = lowest(xlat_vec);
-    send_id = lowest(send_vec);
-    done_id = lowest(done_vec);
+    idle_id  = lowest(idle_vec);
+    xlat_id  = lowest(xlat_vec);
+    send_id  = lowest(send_vec);
+    done_id  = lowest(done_vec);
   end
 
   // Translate the leaf address of a fetch
@@ -197,16 +197,28 @@ module bsp_queue_fetch
     end else begin
       if (xreq_load) begin
         xreq_valid_q <= 1'b1;
-        xreq_q <= '{func: func_q[xlat_id], iova: iova_q[xlat_id], write: 1'b0,
-                    id: XlatIdW'(xlat_id)};
+        xreq_q <= '{
+            func: func_q[xlat_id],
+            qnum: qid_queue(qid_q[xlat_id]),
+            iova: iova_q[xlat_id],
+            write: 1'b0,
+            id: XlatIdW'(xlat_id)
+        };
       end else if (xreq_ready_i) begin
         xreq_valid_q <= 1'b0;
       end
       if (send_load) begin
         fetch_valid_q <= 1'b1;
-        fetch_q <= '{func: func_q[send_id], qnum: qid_queue(qid_q[send_id]), fetch_id: send_id,
-                     count: 4'(count_q[send_id]), addr: pa_q[send_id], epoch: epoch_q[send_id],
-                     xfunc: xfunc_q[send_id], read_ok: 1'b1};
+        fetch_q <= '{
+            func: func_q[send_id],
+            qnum: qid_queue(qid_q[send_id]),
+            fetch_id: send_id,
+            count: 4'(count_q[send_id]),
+            addr: pa_q[send_id],
+            epoch: epoch_q[send_id],
+            xfunc: xfunc_q[send_id],
+            read_ok: 1'b1
+        };
       end else if (fetch_ready_i) begin
         fetch_valid_q <= 1'b0;
       end
@@ -229,8 +241,8 @@ module bsp_queue_fetch
     end else begin
       addr_valid_q <= fetch_op_valid_i;
       if (fetch_op_valid_i) begin
-        addr_id_q <= idle_id;
-        addr_low_q <= {1'b0, fetch_op_i.base[23:0]} + 25'(fetch_op_i.index[15:3]);
+        addr_id_q   <= idle_id;
+        addr_low_q  <= {1'b0, fetch_op_i.base[23:0]} + 25'(fetch_op_i.index[15:3]);
         addr_high_q <= fetch_op_i.base[55:24];
       end
     end
@@ -261,8 +273,9 @@ module bsp_queue_fetch
 
       if (addr_valid_q) begin
         state_q[addr_id_q] <= F_XLAT;
-        iova_q[addr_id_q] <= {addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0],
-                              index_q[addr_id_q][2:0], 5'b0};
+        iova_q[addr_id_q] <= {
+          addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], index_q[addr_id_q][2:0], 5'b0
+        };
       end
 
       if (xreq_load) state_q[xlat_id] <= F_XWAIT;
@@ -272,7 +285,7 @@ module bsp_queue_fetch
           state_q[rsp_id] <= F_XLAT;
         end else if (xrsp_i.fault != XF_NONE || !xrsp_i.leaf.read
                      || xrsp_i.leaf.func != func_q[rsp_id]) begin
-          state_q[rsp_id] <= F_DONE;
+          state_q[rsp_id]  <= F_DONE;
           status_q[rsp_id] <= ST_XLAT_FAULT;
         end else begin
           state_q[rsp_id] <= F_SEND;
@@ -286,21 +299,21 @@ module bsp_queue_fetch
       // would hold the teardown for several host round trips
       for (int i = 0; i < NumFetchTag; i++) begin
         if (state_q[i] == F_XLAT && func_teardown_i[func_q[i]]) begin
-          state_q[i] <= F_DONE;
+          state_q[i]  <= F_DONE;
           status_q[i] <= ST_GATE_DROP;
         end
       end
 
       // A fetch that would fail the gate is ended here, so it never waits for data
       if (send_fail) begin
-        state_q[send_id] <= F_DONE;
+        state_q[send_id]  <= F_DONE;
         status_q[send_id] <= ST_GATE_DROP;
       end else if (send_load) begin
         state_q[send_id] <= F_FLIGHT;
       end
 
       if (fetch_cpl_valid_i && fetch_cpl_i.last) begin
-        state_q[cpl_id] <= F_DONE;
+        state_q[cpl_id]  <= F_DONE;
         status_q[cpl_id] <= fetch_cpl_i.err ? fetch_cpl_i.status : ST_OK;
       end
 
@@ -340,34 +353,34 @@ module bsp_queue_fetch
   assign land_wr_odd = fetch_cpl_valid_i && !fetch_cpl_i.err && |fetch_cpl_i.dw_en[15:8];
 
   bsp_ram_1r1w #(
-    .Width(256),
-    .Depth(NumFetchTag * 4)
+      .Width(256),
+      .Depth(NumFetchTag * 4)
   ) u_land_even (
-    .clk_i,
-    .rd_en_i  (land_rd_en),
-    .rd_addr_i(land_rd_row),
-    .rd_data_o(land_even_rdata),
-    .wr_en_i  (land_wr_even),
-    .wr_addr_i(land_wr_row),
-    .wr_data_i(fetch_cpl_i.data[255:0])
+      .clk_i,
+      .rd_en_i  (land_rd_en),
+      .rd_addr_i(land_rd_row),
+      .rd_data_o(land_even_rdata),
+      .wr_en_i  (land_wr_even),
+      .wr_addr_i(land_wr_row),
+      .wr_data_i(fetch_cpl_i.data[255:0])
   );
 
   bsp_ram_1r1w #(
-    .Width(256),
-    .Depth(NumFetchTag * 4)
+      .Width(256),
+      .Depth(NumFetchTag * 4)
   ) u_land_odd (
-    .clk_i,
-    .rd_en_i  (land_rd_en),
-    .rd_addr_i(land_rd_row),
-    .rd_data_o(land_odd_rdata),
-    .wr_en_i  (land_wr_odd),
-    .wr_addr_i(land_wr_row),
-    .wr_data_i(fetch_cpl_i.data[511:256])
+      .clk_i,
+      .rd_en_i  (land_rd_en),
+      .rd_addr_i(land_rd_row),
+      .rd_data_o(land_odd_rdata),
+      .wr_en_i  (land_wr_odd),
+      .wr_addr_i(land_wr_row),
+      .wr_data_i(fetch_cpl_i.data[511:256])
   );
 
   // Check the descriptor read back
-  assign cur_index = index_q[cur_id_q] + RingIndexW'(cur_j_q);
-  assign land_rd_en = intake_q == I_READ;
+  assign cur_index   = index_q[cur_id_q] + RingIndexW'(cur_j_q);
+  assign land_rd_en  = intake_q == I_READ;
   assign land_rd_row = {cur_id_q, cur_index[2:1]};
 
   always_comb begin
@@ -408,7 +421,7 @@ module bsp_queue_fetch
         end
         I_READ: begin
           cur_odd_q <= cur_index[0];
-          intake_q <= I_PROC;
+          intake_q  <= I_PROC;
         end
         I_PROC: begin
           if (alloc_valid_i) begin
@@ -418,7 +431,7 @@ module bsp_queue_fetch
               discard_rest_q <= 1'b1;
               stop_q <= 1'b1;
             end
-            cur_j_q <= cur_j_q + 1'b1;
+            cur_j_q  <= cur_j_q + 1'b1;
             intake_q <= (cur_j_q + 1'b1 == count_q[cur_id_q]) ? I_LINK : I_READ;
           end
         end
@@ -460,8 +473,12 @@ module bsp_queue_fetch
     unreserve_valid_o = 1'b0;
     unreserve_o = '{func: func_q[cur_id_q], count: count_q[cur_id_q]};
     fault_valid_o = 1'b0;
-    fault_o = '{func: func_q[cur_id_q], qnum: qid_queue(qid_q[cur_id_q]), kind: FK_DESC,
-                addr: desc_addr};
+    fault_o = '{
+        func: func_q[cur_id_q],
+        qnum: qid_queue(qid_q[cur_id_q]),
+        kind: FK_DESC,
+        addr: desc_addr
+    };
 
     if (intake_q == I_PROC && alloc_valid_i) begin
       alloc_take_o = 1'b1;
@@ -494,8 +511,13 @@ module bsp_queue_fetch
   end
 
   assign link_valid_o = intake_q == I_LINK;
-  assign link_o = '{qid: qid_q[cur_id_q], has_slot: cur_j_q != '0 || status_q[cur_id_q] != ST_OK,
-                    stop: stop_q, first: first_slot_q, last: last_slot_q};
+  assign link_o = '{
+          qid: qid_q[cur_id_q],
+          has_slot: cur_j_q != '0 || status_q[cur_id_q] != ST_OK,
+          stop: stop_q,
+          first: first_slot_q,
+          last: last_slot_q
+      };
 
   // Report fetches that hold a translation of the old epoch, without a register so the
   // barrier never sees a holding late
@@ -516,8 +538,9 @@ module bsp_queue_fetch
   `BSP_ASSERT(FetchCplInFlight, fetch_cpl_valid_i |-> state_q[cpl_id] == F_FLIGHT)
   `BSP_ASSERT(FetchFreeOnce, intake_free |-> state_q[cur_id_q] == F_DONE)
   `BSP_ASSERT(FetchSlotReserved, intake_q == I_PROC || intake_q == I_MARK |-> alloc_valid_i)
-  `BSP_ASSERT(FetchCountRange, fetch_op_valid_i |-> fetch_op_i.count != '0
-              && fetch_op_i.count <= DescCountW'(FetchMaxDesc))
+  `BSP_ASSERT(
+      FetchCountRange,
+      fetch_op_valid_i |-> fetch_op_i.count != '0 && fetch_op_i.count <= DescCountW'(FetchMaxDesc))
 `endif
 
 endmodule

@@ -6,36 +6,36 @@ module bsp_queue_handoff
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Function and queue state
-  input  func_mask_t          func_enabled_i,
-  input  func_mask_t          func_teardown_i,
-  input  func_mask_t          func_scrub_i,
-  input  logic [NumQueue-1:0] halted_i,
-  input  logic [NumSlot-1:0]  first_i,
-  input  logic                first_set_i,
+    // Function and queue state
+    input func_mask_t                func_enabled_i,
+    input func_mask_t                func_teardown_i,
+    input func_mask_t                func_scrub_i,
+    input logic       [NumQueue-1:0] halted_i,
+    input logic       [ NumSlot-1:0] first_i,
+    input logic                      first_set_i,
 
-  // Descriptors from intake
-  input  logic                slot_write_valid_i,
-  // Each user keeps only its own fields of a slot write
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  slot_write_t         slot_write_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                append_valid_i,
-  input  ctx_t                append_ctx_i,
-  input  slot_t               append_slot_i,
+    // Descriptors from intake
+    input logic        slot_write_valid_i,
+    // Each user keeps only its own fields of a slot write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_write_t slot_write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        append_valid_i,
+    input ctx_t        append_ctx_i,
+    input slot_t       append_slot_i,
 
-  // Scheduler
-  output logic                work_valid_o,
-  input  logic                work_ready_i,
-  output work_t               work_o,
-  input  logic [NumCtx-1:0]   stage_free_i,
+    // Scheduler
+    output logic               work_valid_o,
+    input  logic               work_ready_i,
+    output work_t              work_o,
+    input  logic  [NumCtx-1:0] stage_free_i,
 
-  // Descriptors ended without requests
-  output logic                skip_valid_o,
-  output slot_t               skip_slot_o
+    // Descriptors ended without requests
+    output logic  skip_valid_o,
+    output slot_t skip_slot_o
 );
 
   localparam int unsigned WorkEntryW = $bits(work_entry_t);
@@ -84,13 +84,16 @@ module bsp_queue_handoff
     end
   end
 
-  bsp_queue_rr #(
-    .Width(NumFunc)
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
   ) u_rr (
-    .request_i(eligible[turn_q*NumFunc +: NumFunc]),
-    .pointer_i(pointer_q[turn_q]),
-    .valid_o  (pick_valid),
-    .index_o  (pick_func)
+      .clk_i,
+      .rst_ni,
+      .req_i  (eligible[turn_q*NumFunc+:NumFunc]),
+      .ptr_i  (pointer_q[turn_q]),
+      .valid_o(pick_valid),
+      .grant_o(),
+      .index_o(pick_func)
   );
 
   // Register the pick and check it again before use
@@ -114,30 +117,31 @@ module bsp_queue_handoff
   assign cur_slot = start ? head_q[pick_ctx_q] : cur_slot_q;
 
   bsp_ram_1r1w #(
-    .Width(WorkEntryW),
-    .Depth(NumSlot)
+      .Width(WorkEntryW),
+      .Depth(NumSlot)
   ) u_work_ram (
-    .clk_i,
-    .rd_en_i  (start),
-    .rd_addr_i(head_q[pick_ctx_q]),
-    .rd_data_o(entry_rdata),
-    .wr_en_i  (slot_write_valid_i),
-    .wr_addr_i(slot_write_i.slot),
-    .wr_data_i({slot_write_i.qid, slot_write_i.host_iova, slot_write_i.dev_off,
-                slot_write_i.length})
+      .clk_i,
+      .rd_en_i(start),
+      .rd_addr_i(head_q[pick_ctx_q]),
+      .rd_data_o(entry_rdata),
+      .wr_en_i(slot_write_valid_i),
+      .wr_addr_i(slot_write_i.slot),
+      .wr_data_i({
+        slot_write_i.qid, slot_write_i.host_iova, slot_write_i.dev_off, slot_write_i.length
+      })
   );
 
   bsp_ram_1r1w #(
-    .Width(SlotW),
-    .Depth(NumSlot)
+      .Width(SlotW),
+      .Depth(NumSlot)
   ) u_next_ram (
-    .clk_i,
-    .rd_en_i  (start),
-    .rd_addr_i(head_q[pick_ctx_q]),
-    .rd_data_o(next_rdata),
-    .wr_en_i  (next_wr_en),
-    .wr_addr_i(next_wr_addr),
-    .wr_data_i(append_slot_i)
+      .clk_i,
+      .rd_en_i  (start),
+      .rd_addr_i(head_q[pick_ctx_q]),
+      .rd_data_o(next_rdata),
+      .wr_en_i  (next_wr_en),
+      .wr_addr_i(next_wr_addr),
+      .wr_data_i(append_slot_i)
   );
 
   assign entry = work_entry_t'(entry_rdata);
@@ -147,8 +151,11 @@ module bsp_queue_handoff
     skip = 1'b0;
     hold = 1'b0;
     if (state_q == H_CHECK) begin
-      if (halted_i[entry.qid] || func_teardown_i[qid_func(entry.qid)]
-          || !func_enabled_i[qid_func(entry.qid)]) begin
+      if (halted_i[entry.qid] || func_teardown_i[qid_func(
+              entry.qid
+          )] || !func_enabled_i[qid_func(
+              entry.qid
+          )]) begin
         skip = 1'b1;
       end else if (fence_q[cur_slot_q] && !first_i[cur_slot_q]) begin
         hold = 1'b1;
@@ -185,9 +192,15 @@ module bsp_queue_handoff
         end
         H_CHECK: begin
           if (!next_seen_q) next_q <= next_rdata;
-          work_q <= '{func: qid_func(entry.qid), qnum: qid_queue(entry.qid), slot: cur_slot_q,
-                      dir: dir_e'({1'b0, cur_ctx_q[CtxW-1]}), host_iova: entry.host_iova,
-                      dev_off: entry.dev_off, length: entry.length};
+          work_q <= '{
+              func: qid_func(entry.qid),
+              qnum: qid_queue(entry.qid),
+              slot: cur_slot_q,
+              dir: dir_e'({1'b0, cur_ctx_q[CtxW-1]}),
+              host_iova: entry.host_iova,
+              dev_off: entry.dev_off,
+              length: entry.length
+          };
           if (skip || hold) state_q <= H_IDLE;
           else state_q <= H_SEND;
         end
@@ -240,9 +253,9 @@ module bsp_queue_handoff
       for (int f = 0; f < NumFunc; f++) begin
         if (func_scrub_i[f]) begin
           nonempty_q[f] <= 1'b0;
-          nonempty_q[NumFunc + f] <= 1'b0;
+          nonempty_q[NumFunc+f] <= 1'b0;
           fence_wait_q[f] <= 1'b0;
-          fence_wait_q[NumFunc + f] <= 1'b0;
+          fence_wait_q[NumFunc+f] <= 1'b0;
         end
       end
     end

@@ -6,13 +6,13 @@ module bsp_queue_pick
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [NumQueue-1:0]   eligible_i,
-  input  func_mask_t            func_ok_i,
-  output logic                  valid_o,
-  output qid_t                  qid_o,
-  input  logic                  taken_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic       [NumQueue-1:0] eligible_i,
+    input  func_mask_t                func_ok_i,
+    output logic                      valid_o,
+    output qid_t                      qid_o,
+    input  logic                      taken_i
 );
 
   logic [NumFunc-1:0][QueueW-1:0] queue_ptr_q;
@@ -28,24 +28,30 @@ module bsp_queue_pick
 
   // Pick a queue inside each function
   for (genvar f = 0; f < NumFunc; f++) begin : g_func
-    bsp_queue_rr #(
-      .Width(QueuesPerFunc)
+    bsp_rr_arb #(
+        .NumReq(QueuesPerFunc)
     ) u_rr (
-      .request_i(eligible_i[f*QueuesPerFunc +: QueuesPerFunc]),
-      .pointer_i(queue_ptr_q[f]),
-      .valid_o  (has_d[f]),
-      .index_o  (pick_d[f])
+        .clk_i,
+        .rst_ni,
+        .req_i  (eligible_i[f*QueuesPerFunc+:QueuesPerFunc]),
+        .ptr_i  (queue_ptr_q[f]),
+        .valid_o(has_d[f]),
+        .grant_o(),
+        .index_o(pick_d[f])
     );
   end
 
   // Pick a function among those with a queue
-  bsp_queue_rr #(
-    .Width(NumFunc)
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
   ) u_func_rr (
-    .request_i(has_q & func_ok_i),
-    .pointer_i(func_ptr_q),
-    .valid_o  (func_valid),
-    .index_o  (func_index)
+      .clk_i,
+      .rst_ni,
+      .req_i  (has_q & func_ok_i),
+      .ptr_i  (func_ptr_q),
+      .valid_o(func_valid),
+      .grant_o(),
+      .index_o(func_index)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,7 +72,7 @@ module bsp_queue_pick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_ptr_q <= '0;
-      func_ptr_q <= '0;
+      func_ptr_q  <= '0;
     end else if (valid_o && taken_i) begin
       queue_ptr_q[qid_func(qid_o)] <= qid_queue(qid_o) + 1'b1;
       func_ptr_q <= qid_func(qid_o) + 1'b1;
@@ -74,7 +80,7 @@ module bsp_queue_pick
   end
 
   assign valid_o = out_valid_q;
-  assign qid_o = out_qid_q;
+  assign qid_o   = out_qid_q;
 
 `ifndef SYNTHESIS
   `BSP_ASSERT(PickTakenValid, taken_i |-> valid_o)

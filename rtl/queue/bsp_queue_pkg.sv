@@ -35,6 +35,15 @@ package bsp_queue_pkg;
 
   localparam qstate_t QstateReset = '{phase: 1'b1, default: '0};
 
+  // Operations of the queue engine on the state SRAM
+  typedef enum logic [2:0] {
+    QOP_REG,
+    QOP_FETCH,
+    QOP_LINK,
+    QOP_RET,
+    QOP_RESTART
+  } qop_e;
+
   // Fetch issued by the queue engine
   typedef struct packed {
     func_t func;
@@ -46,9 +55,9 @@ package bsp_queue_pkg;
 
   // Group of slots appended to a queue after intake
   typedef struct packed {
-    qid_t qid;
-    logic has_slot;
-    logic stop;
+    qid_t  qid;
+    logic  has_slot;
+    logic  stop;
     slot_t first;
     slot_t last;
   } link_op_t;

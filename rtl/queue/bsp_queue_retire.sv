@@ -6,55 +6,55 @@ module bsp_queue_retire
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Function and queue state
-  input  func_mask_t            func_teardown_i,
-  input  func_mask_t            epoch_i,
-  input  logic [NumQueue-1:0]   halted_i,
-  input  logic [NumSlot-1:0]    first_i,
-  input  logic [NumSlot-1:0]    done_i,
-  input  status_e [NumSlot-1:0] status_i,
-  input  logic                  slot_write_valid_i,
-  // Each user keeps only its own fields of a slot write
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  slot_write_t           slot_write_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                  free_valid_i,
-  input  slot_t                 free_slot_i,
+    // Function and queue state
+    input func_mask_t                 func_teardown_i,
+    input func_mask_t                 epoch_i,
+    input logic        [NumQueue-1:0] halted_i,
+    input logic        [ NumSlot-1:0] first_i,
+    input logic        [ NumSlot-1:0] done_i,
+    input status_e     [ NumSlot-1:0] status_i,
+    input logic                       slot_write_valid_i,
+    // Each user keeps only its own fields of a slot write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_write_t                slot_write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       free_valid_i,
+    input slot_t                      free_slot_i,
 
-  // Queue engine
-  output logic                  ret_valid_o,
-  input  logic                  ret_ready_i,
-  output ret_op_t               ret_o,
-  input  logic                  ret_done_i,
-  input  ret_rsp_t              ret_rsp_i,
+    // Queue engine
+    output logic     ret_valid_o,
+    input  logic     ret_ready_i,
+    output ret_op_t  ret_o,
+    input  logic     ret_done_i,
+    input  ret_rsp_t ret_rsp_i,
 
-  // Translation
-  output logic                  xreq_valid_o,
-  input  logic                  xreq_ready_i,
-  output xlat_req_t             xreq_o,
-  input  logic                  xrsp_valid_i,
-  input  xlat_rsp_t             xrsp_i,
+    // Translation
+    output logic      xreq_valid_o,
+    input  logic      xreq_ready_i,
+    output xlat_req_t xreq_o,
+    input  logic      xrsp_valid_i,
+    input  xlat_rsp_t xrsp_i,
 
-  // Records to RQ
-  output logic                  rec_hdr_valid_o,
-  input  logic                  rec_hdr_ready_i,
-  output rq_hdr_t               rec_hdr_o,
-  input  logic                  rec_drop_i,
-  output logic                  rec_data_valid_o,
-  input  logic                  rec_data_ready_i,
-  output rq_beat_t              rec_data_o,
+    // Records to RQ
+    output logic     rec_hdr_valid_o,
+    input  logic     rec_hdr_ready_i,
+    output rq_hdr_t  rec_hdr_o,
+    input  logic     rec_drop_i,
+    output logic     rec_data_valid_o,
+    input  logic     rec_data_ready_i,
+    output rq_beat_t rec_data_o,
 
-  // Interrupt events
-  output logic                  msix_valid_o,
-  input  logic                  msix_ready_i,
-  output msix_event_t           msix_o,
+    // Interrupt events
+    output logic        msix_valid_o,
+    input  logic        msix_ready_i,
+    output msix_event_t msix_o,
 
-  // Holdings
-  output func_mask_t            busy_o,
-  output func_mask_t            old_busy_o
+    // Holdings
+    output func_mask_t busy_o,
+    output func_mask_t old_busy_o
 );
 
   localparam int unsigned RetireEntryW = $bits(retire_entry_t);
@@ -163,13 +163,16 @@ module bsp_queue_retire
   assign candidate = done_i & first_i & ~started_q;
 
   for (genvar g = 0; g < NumGroup; g++) begin : g_group
-    bsp_queue_rr #(
-      .Width(GroupW)
+    bsp_rr_arb #(
+        .NumReq(GroupW)
     ) u_rr (
-      .request_i(candidate[g*GroupW +: GroupW]),
-      .pointer_i(slot_pointer_q[g]),
-      .valid_o  (group_any_d[g]),
-      .index_o  (group_first_d[g])
+        .clk_i,
+        .rst_ni,
+        .req_i  (candidate[g*GroupW+:GroupW]),
+        .ptr_i  (slot_pointer_q[g]),
+        .valid_o(group_any_d[g]),
+        .grant_o(),
+        .index_o(group_first_d[g])
     );
   end
 
@@ -179,19 +182,22 @@ module bsp_queue_retire
       group_first_q <= '0;
       slot_pointer_q <= '0;
     end else begin
-      group_any_q <= group_any_d;
+      group_any_q   <= group_any_d;
       group_first_q <= group_first_d;
       if (start) slot_pointer_q[group_sel] <= group_first_q[group_sel] + 1'b1;
     end
   end
 
-  bsp_queue_rr #(
-    .Width(NumGroup)
+  bsp_rr_arb #(
+      .NumReq(NumGroup)
   ) u_group_rr (
-    .request_i(group_any_q),
-    .pointer_i(group_pointer_q),
-    .valid_o  (group_valid),
-    .index_o  (group_sel)
+      .clk_i,
+      .rst_ni,
+      .req_i  (group_any_q),
+      .ptr_i  (group_pointer_q),
+      .valid_o(group_valid),
+      .grant_o(),
+      .index_o(group_sel)
   );
 
   assign pick_slot = slot_t'(group_sel * GroupW) + slot_t'(group_first_q[group_sel]);
@@ -199,23 +205,23 @@ module bsp_queue_retire
 
   // Read what the record needs
   bsp_ram_1r1w #(
-    .Width(RetireEntryW),
-    .Depth(NumSlot)
+      .Width(RetireEntryW),
+      .Depth(NumSlot)
   ) u_retire_ram (
-    .clk_i,
-    .rd_en_i  (start),
-    .rd_addr_i(pick_slot),
-    .rd_data_o(entry_rdata),
-    .wr_en_i  (slot_write_valid_i),
-    .wr_addr_i(slot_write_i.slot),
-    .wr_data_i({slot_write_i.qid, slot_write_i.index, slot_write_i.irq, slot_write_i.cookie})
+      .clk_i,
+      .rd_en_i  (start),
+      .rd_addr_i(pick_slot),
+      .rd_data_o(entry_rdata),
+      .wr_en_i  (slot_write_valid_i),
+      .wr_addr_i(slot_write_i.slot),
+      .wr_data_i({slot_write_i.qid, slot_write_i.index, slot_write_i.irq, slot_write_i.cookie})
   );
 
   assign entry = retire_entry_t'(entry_rdata);
 
   // Limit records per function and keep room for their pops
   always_comb begin
-    func_records = '0;
+    func_records   = '0;
     active_records = '0;
     for (int i = 0; i < RecordEntries; i++) begin
       if (rec_state_q[i] != RE_IDLE) begin
@@ -227,8 +233,9 @@ module bsp_queue_retire
                   && 32'(active_records) + 32'(pop_count) < RecordEntries - 1;
   end
 
-  assign give_up = state_q == R_DECIDE && !halted_i[entry.qid] && !func_teardown_i[qid_func(entry.qid)]
-                   && !record_room;
+  assign give_up = state_q == R_DECIDE && !halted_i[entry.qid] && !func_teardown_i[qid_func(
+      entry.qid
+  )] && !record_room;
 
   // Step the retire sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,13 +258,19 @@ module bsp_queue_retire
         R_DECIDE: begin
           entry_q <= entry;
           status_q <= status_i[cur_slot_q];
-          op_q <= '{kind: RO_POP, qid: entry.qid, slot: cur_slot_q, advance: 1'b0, halt: 1'b0,
-                    code: status_i[cur_slot_q]};
+          op_q <= '{
+              kind: RO_POP,
+              qid: entry.qid,
+              slot: cur_slot_q,
+              advance: 1'b0,
+              halt: 1'b0,
+              code: status_i[cur_slot_q]
+          };
           if (halted_i[entry.qid] || func_teardown_i[qid_func(entry.qid)]) begin
             state_q <= R_OP;
           end else if (record_room) begin
             op_q.kind <= RO_RETIRE;
-            state_q <= R_OP;
+            state_q   <= R_OP;
           end else begin
             state_q <= R_IDLE;
           end
@@ -285,7 +298,7 @@ module bsp_queue_retire
   // Share the engine channel between the sequence and record pops
   assign fsm_load = state_q == R_OP && !ret_valid_q;
   assign pop_load = !fsm_load && pop_valid && !ret_valid_q;
-  assign pop_pop = pop_load;
+  assign pop_pop  = pop_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,8 +312,14 @@ module bsp_queue_retire
         ret_owner_fsm_q <= 1'b1;
       end else if (pop_load) begin
         ret_valid_q <= 1'b1;
-        ret_q <= '{kind: RO_POP, qid: pop_out.qid, slot: pop_out.slot, advance: pop_out.advance,
-                   halt: pop_out.halt, code: pop_out.code};
+        ret_q <= '{
+            kind: RO_POP,
+            qid: pop_out.qid,
+            slot: pop_out.slot,
+            advance: pop_out.advance,
+            halt: pop_out.halt,
+            code: pop_out.code
+        };
         ret_owner_fsm_q <= 1'b0;
       end else if (ret_ready_i) begin
         ret_valid_q <= 1'b0;
@@ -363,8 +382,13 @@ module bsp_queue_retire
       xreq_q <= '0;
     end else if (xreq_load) begin
       xreq_valid_q <= 1'b1;
-      xreq_q <= '{func: rec_func_q[xlat_id], iova: rec_iova_q[xlat_id], write: 1'b1,
-                  id: {1'b1, (XlatIdW - 1)'(xlat_id)}};
+      xreq_q <= '{
+          func: rec_func_q[xlat_id],
+          qnum: qid_queue(rec_qid_q[xlat_id]),
+          iova: rec_iova_q[xlat_id],
+          write: 1'b1,
+          id: {1'b1, (XlatIdW - 1)'(xlat_id)}
+      };
     end else if (xreq_ready_i) begin
       xreq_valid_q <= 1'b0;
     end
@@ -394,16 +418,23 @@ module bsp_queue_retire
         rec_func_q[idle_id] <= qid_func(entry_q.qid);
         rec_qid_q[idle_id] <= entry_q.qid;
         rec_slot_q[idle_id] <= cur_slot_q;
-        rec_q[idle_id] <= '{reserved: '0, flags_rsvd: '0, phase: ret_rsp_i.phase, status: status_q,
-                            index: ret_rsp_i.head, cookie: entry_q.cookie};
+        rec_q[idle_id] <= '{
+            reserved: '0,
+            flags_rsvd: '0,
+            phase: ret_rsp_i.phase,
+            status: status_q,
+            index: ret_rsp_i.head,
+            cookie: entry_q.cookie
+        };
         rec_irq_q[idle_id] <= entry_q.irq;
         rec_vector_q[idle_id] <= ret_rsp_i.vector;
       end
 
       if (addr_valid_q) begin
         rec_state_q[addr_id_q] <= RE_XLAT;
-        rec_iova_q[addr_id_q] <= {addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0],
-                                  addr_index_q, 4'b0};
+        rec_iova_q[addr_id_q] <= {
+          addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], addr_index_q, 4'b0
+        };
       end
 
       if (xreq_load) rec_state_q[xlat_id] <= RE_XWAIT;
@@ -430,21 +461,21 @@ module bsp_queue_retire
 
   // Send records in the order their translations arrived
   bsp_fifo #(
-    .Width(RecordIdW),
-    .Depth(RecordEntries)
+      .Width(RecordIdW),
+      .Depth(RecordEntries)
   ) u_send_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (xrsp_valid_i && rec_state_q[rsp_id] == RE_XWAIT && !xrsp_i.retry
+      .clk_i,
+      .rst_ni,
+      .clear_i(1'b0),
+      .in_valid_i (xrsp_valid_i && rec_state_q[rsp_id] == RE_XWAIT && !xrsp_i.retry
                  && xrsp_i.fault == XF_NONE && xrsp_i.leaf.write
                  && xrsp_i.leaf.func == rec_func_q[rsp_id]),
-    .in_ready_o (),
-    .in_data_i  (rsp_id),
-    .out_valid_o(send_valid),
-    .out_ready_i(send_pop),
-    .out_data_o (send_id),
-    .count_o    ()
+      .in_ready_o(),
+      .in_data_i(rsp_id),
+      .out_valid_o(send_valid),
+      .out_ready_i(send_pop),
+      .out_data_o(send_id),
+      .count_o()
   );
 
   // Drop a record of a function in teardown before it is offered
@@ -459,86 +490,111 @@ module bsp_queue_retire
     else presenting_q <= rec_hdr_valid_o && !rec_hdr_ready_i;
   end
 
-  assign rec_hdr_o = '{hdr: mem_hdr(rec_pa_q[send_id], 13'd16, 1'b1, 8'h00),
-                       func: rec_func_q[send_id], translated: 1'b1, xfunc: rec_xfunc_q[send_id],
-                       perm_ok: rec_write_q[send_id], epoch: rec_epoch_q[send_id],
-                       beats: BeatCountW'(1)};
+  assign rec_hdr_o = '{
+          hdr: mem_hdr(rec_pa_q[send_id], 13'd16, 1'b1, 8'h00),
+          func: rec_func_q[send_id],
+          translated: 1'b1,
+          xfunc: rec_xfunc_q[send_id],
+          perm_ok: rec_write_q[send_id],
+          epoch: rec_epoch_q[send_id],
+          beats: BeatCountW'(1)
+      };
 
   // Place the record on its lanes
   assign lane = rec_pa_q[send_id][5:2];
   always_comb begin
-    beat.data = data_t'(rec_q[send_id]) << (32 * lane);
+    beat.data  = data_t'(rec_q[send_id]) << (32 * lane);
     beat.dw_en = lanes_t'(4'hf) << lane;
-    beat.last = 1'b1;
+    beat.last  = 1'b1;
   end
 
   bsp_fifo #(
-    .Width(BeatW),
-    .Depth(2)
+      .Width(BeatW),
+      .Depth(2)
   ) u_data_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (hdr_take && !rec_drop_i),
-    .in_ready_o (data_room),
-    .in_data_i  (beat),
-    .out_valid_o(rec_data_valid_o),
-    .out_ready_i(rec_data_ready_i),
-    .out_data_o (rec_data_o),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (hdr_take && !rec_drop_i),
+      .in_ready_o (data_room),
+      .in_data_i  (beat),
+      .out_valid_o(rec_data_valid_o),
+      .out_ready_i(rec_data_ready_i),
+      .out_data_o (rec_data_o),
+      .count_o    ()
   );
 
   assign msix_in = '{func: rec_func_q[send_id], vector: rec_vector_q[send_id]};
 
   bsp_fifo #(
-    .Width($bits(msix_event_t)),
-    .Depth(4)
+      .Width($bits(msix_event_t)),
+      .Depth(4)
   ) u_msix_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (hdr_take && !rec_drop_i && rec_irq_q[send_id]),
-    .in_ready_o (msix_room),
-    .in_data_i  (msix_in),
-    .out_valid_o(msix_valid_o),
-    .out_ready_i(msix_ready_i),
-    .out_data_o (msix_o),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (hdr_take && !rec_drop_i && rec_irq_q[send_id]),
+      .in_ready_o (msix_room),
+      .in_data_i  (msix_in),
+      .out_valid_o(msix_valid_o),
+      .out_ready_i(msix_ready_i),
+      .out_data_o (msix_o),
+      .count_o    ()
   );
 
   // Queue the pops. A record on the host moves the head, and a lost one halts the queue.
   assign fail_push = |fail_vec && !send_pop && pop_room;
-  assign pop_push = send_pop || fail_push;
+  assign pop_push  = send_pop || fail_push;
   always_comb begin
     if (hdr_take && !rec_drop_i) begin
-      pop_in = '{qid: rec_qid_q[send_id], slot: rec_slot_q[send_id], advance: 1'b1,
-                 halt: rec_q[send_id].status != ST_OK, code: status_e'(rec_q[send_id].status)};
+      pop_in = '{
+          qid: rec_qid_q[send_id],
+          slot: rec_slot_q[send_id],
+          advance: 1'b1,
+          halt: rec_q[send_id].status != ST_OK,
+          code: status_e'(rec_q[send_id].status)
+      };
     end else if (hdr_take) begin
-      pop_in = '{qid: rec_qid_q[send_id], slot: rec_slot_q[send_id], advance: 1'b0, halt: 1'b1,
-                 code: ST_GATE_DROP};
+      pop_in = '{
+          qid: rec_qid_q[send_id],
+          slot: rec_slot_q[send_id],
+          advance: 1'b0,
+          halt: 1'b1,
+          code: ST_GATE_DROP
+      };
     end else if (send_drop) begin
-      pop_in = '{qid: rec_qid_q[send_id], slot: rec_slot_q[send_id], advance: 1'b0, halt: 1'b0,
-                 code: ST_OK};
+      pop_in = '{
+          qid: rec_qid_q[send_id],
+          slot: rec_slot_q[send_id],
+          advance: 1'b0,
+          halt: 1'b0,
+          code: ST_OK
+      };
     end else begin
-      pop_in = '{qid: rec_qid_q[fail_id], slot: rec_slot_q[fail_id], advance: 1'b0, halt: 1'b1,
-                 code: ST_XLAT_FAULT};
+      pop_in = '{
+          qid: rec_qid_q[fail_id],
+          slot: rec_slot_q[fail_id],
+          advance: 1'b0,
+          halt: 1'b1,
+          code: ST_XLAT_FAULT
+      };
     end
   end
 
   bsp_fifo #(
-    .Width(PopW),
-    .Depth(RecordEntries)
+      .Width(PopW),
+      .Depth(RecordEntries)
   ) u_pop_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (pop_push),
-    .in_ready_o (pop_room),
-    .in_data_i  (pop_in),
-    .out_valid_o(pop_valid),
-    .out_ready_i(pop_pop),
-    .out_data_o (pop_out),
-    .count_o    (pop_count)
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (pop_push),
+      .in_ready_o (pop_room),
+      .in_data_i  (pop_in),
+      .out_valid_o(pop_valid),
+      .out_ready_i(pop_pop),
+      .out_data_o (pop_out),
+      .count_o    (pop_count)
   );
 
   // Report holdings per function, without a register so the barrier never sees one late

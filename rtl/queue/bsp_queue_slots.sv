@@ -6,26 +6,26 @@ module bsp_queue_slots
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Quota changes
-  input  logic                               reserve_valid_i,
-  input  quota_event_t                       reserve_i,
-  input  logic                               unreserve_valid_i,
-  input  quota_event_t                       unreserve_i,
-  input  logic                               free_valid_i,
-  input  slot_t                              free_slot_i,
-  input  func_t                              free_func_i,
+    // Quota changes
+    input logic         reserve_valid_i,
+    input quota_event_t reserve_i,
+    input logic         unreserve_valid_i,
+    input quota_event_t unreserve_i,
+    input logic         free_valid_i,
+    input slot_t        free_slot_i,
+    input func_t        free_func_i,
 
-  // Allocation
-  output logic                               alloc_valid_o,
-  output slot_t                              alloc_slot_o,
-  input  logic                               alloc_take_i,
+    // Allocation
+    output logic  alloc_valid_o,
+    output slot_t alloc_slot_o,
+    input  logic  alloc_take_i,
 
-  // Room per function
-  output logic [NumFunc-1:0][DescCountW-1:0] avail_o,
-  output func_mask_t                         busy_o
+    // Room per function
+    output logic       [NumFunc-1:0][DescCountW-1:0] avail_o,
+    output func_mask_t                               busy_o
 );
 
   localparam int unsigned GroupW = (NumSlot < 64) ? NumSlot : 64;
@@ -74,10 +74,10 @@ module bsp_queue_slots
     end else begin
       free_q <= free_d;
       for (int g = 0; g < NumGroup; g++) begin
-        group_any_q[g] <= |free_d[g*GroupW +: GroupW];
+        group_any_q[g]   <= |free_d[g*GroupW+:GroupW];
         group_first_q[g] <= '0;
         for (int i = GroupW - 1; i >= 0; i--) begin
-          if (free_d[g*GroupW + i]) group_first_q[g] <= GroupIdxW'(i);
+          if (free_d[g*GroupW+i]) group_first_q[g] <= GroupIdxW'(i);
         end
       end
     end
@@ -98,35 +98,35 @@ module bsp_queue_slots
   assign free_in = '{func: free_func_i, count: DescCountW'(1)};
 
   bsp_fifo #(
-    .Width(EventW),
-    .Depth(4)
+      .Width(EventW),
+      .Depth(4)
   ) u_unreserve_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (unreserve_valid_i),
-    .in_ready_o (unreserve_room),
-    .in_data_i  (unreserve_i),
-    .out_valid_o(unreserve_out_valid),
-    .out_ready_i(unreserve_pop),
-    .out_data_o (unreserve_out),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (unreserve_valid_i),
+      .in_ready_o (unreserve_room),
+      .in_data_i  (unreserve_i),
+      .out_valid_o(unreserve_out_valid),
+      .out_ready_i(unreserve_pop),
+      .out_data_o (unreserve_out),
+      .count_o    ()
   );
 
   bsp_fifo #(
-    .Width(EventW),
-    .Depth(4)
+      .Width(EventW),
+      .Depth(4)
   ) u_free_fifo (
-    .clk_i,
-    .rst_ni,
-    .clear_i    (1'b0),
-    .in_valid_i (free_valid_i),
-    .in_ready_o (free_room),
-    .in_data_i  (free_in),
-    .out_valid_o(free_out_valid),
-    .out_ready_i(free_pop),
-    .out_data_o (free_out),
-    .count_o    ()
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (free_valid_i),
+      .in_ready_o (free_room),
+      .in_data_i  (free_in),
+      .out_valid_o(free_out_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_out),
+      .count_o    ()
   );
 
   // Apply one quota change per cycle
@@ -138,8 +138,8 @@ module bsp_queue_slots
     apply_func = free_out.func;
     apply_count = free_out.count;
     if (reserve_valid_i) begin
-      apply_add = 1'b1;
-      apply_func = reserve_i.func;
+      apply_add   = 1'b1;
+      apply_func  = reserve_i.func;
       apply_count = reserve_i.count;
     end else if (unreserve_out_valid) begin
       unreserve_pop = 1'b1;
@@ -157,7 +157,7 @@ module bsp_queue_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q <= '0;
+      used_q   <= '0;
       shared_q <= '0;
     end else if (apply) begin
       used_q[apply_func] <= used_new;
@@ -182,7 +182,7 @@ module bsp_queue_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_o <= '0;
-      busy_o <= '0;
+      busy_o  <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
         avail_o[f] <= (room[f] > (SlotCountW + 1)'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)

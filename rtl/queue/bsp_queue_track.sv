@@ -6,31 +6,31 @@ module bsp_queue_track
   import bsp_pkg::*;
   import bsp_queue_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Slot life
-  input  logic                  slot_write_valid_i,
-  // Each user keeps only its own fields of a slot write
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  slot_write_t           slot_write_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                  skip_valid_i,
-  input  slot_t                 skip_slot_i,
-  input  logic                  free_valid_i,
-  input  slot_t                 free_slot_i,
+    // Slot life
+    input logic        slot_write_valid_i,
+    // Each user keeps only its own fields of a slot write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_write_t slot_write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        skip_valid_i,
+    input slot_t       skip_slot_i,
+    input logic        free_valid_i,
+    input slot_t       free_slot_i,
 
-  // Request progress
-  input  logic                  issued_valid_i,
-  input  issued_t               issued_i,
-  input  logic                  h2d_done_valid_i,
-  input  req_done_t             h2d_done_i,
-  input  logic                  d2h_done_valid_i,
-  input  req_done_t             d2h_done_i,
+    // Request progress
+    input logic      issued_valid_i,
+    input issued_t   issued_i,
+    input logic      h2d_done_valid_i,
+    input req_done_t h2d_done_i,
+    input logic      d2h_done_valid_i,
+    input req_done_t d2h_done_i,
 
-  // Per-slot result
-  output logic [NumSlot-1:0]    done_o,
-  output status_e [NumSlot-1:0] status_o
+    // Per-slot result
+    output logic [NumSlot-1:0]    done_o,
+    output status_e [NumSlot-1:0] status_o
 );
 
   localparam int unsigned CountW = 16;
@@ -56,51 +56,51 @@ module bsp_queue_track
   count_t issue_count_q, issue_last_count_q, done_count;
   logic issue_dir, issue_done;
 
-  assign event_valid = {d2h_done_valid_i, h2d_done_valid_i};
-  assign event_slot = {d2h_done_i.slot, h2d_done_i.slot};
+  assign event_valid  = {d2h_done_valid_i, h2d_done_valid_i};
+  assign event_slot   = {d2h_done_i.slot, h2d_done_i.slot};
   assign event_status = {d2h_done_i.status, h2d_done_i.status};
 
   for (genvar d = 0; d < 2; d++) begin : g_dir
     // Count finished requests of the slot
     bsp_ram_1r1w #(
-      .Width(CountW),
-      .Depth(NumSlot)
+        .Width(CountW),
+        .Depth(NumSlot)
     ) u_count_ram (
-      .clk_i,
-      .rd_en_i  (event_valid[d]),
-      .rd_addr_i(event_slot[d]),
-      .rd_data_o(count_rdata[d]),
-      .wr_en_i  (stage_valid_q[d]),
-      .wr_addr_i(stage_slot_q[d]),
-      .wr_data_i(new_count[d])
+        .clk_i,
+        .rd_en_i  (event_valid[d]),
+        .rd_addr_i(event_slot[d]),
+        .rd_data_o(count_rdata[d]),
+        .wr_en_i  (stage_valid_q[d]),
+        .wr_addr_i(stage_slot_q[d]),
+        .wr_data_i(new_count[d])
     );
 
     // Copy read by the issued pipeline
     bsp_ram_1r1w #(
-      .Width(CountW),
-      .Depth(NumSlot)
+        .Width(CountW),
+        .Depth(NumSlot)
     ) u_copy_ram (
-      .clk_i,
-      .rd_en_i  (issued_valid_i),
-      .rd_addr_i(issued_i.slot),
-      .rd_data_o(copy_rdata[d]),
-      .wr_en_i  (stage_valid_q[d]),
-      .wr_addr_i(stage_slot_q[d]),
-      .wr_data_i(new_count[d])
+        .clk_i,
+        .rd_en_i  (issued_valid_i),
+        .rd_addr_i(issued_i.slot),
+        .rd_data_o(copy_rdata[d]),
+        .wr_en_i  (stage_valid_q[d]),
+        .wr_addr_i(stage_slot_q[d]),
+        .wr_data_i(new_count[d])
     );
 
     // Issued count of the slot
     bsp_ram_1r1w #(
-      .Width(CountW),
-      .Depth(NumSlot)
+        .Width(CountW),
+        .Depth(NumSlot)
     ) u_issued_ram (
-      .clk_i,
-      .rd_en_i  (event_valid[d]),
-      .rd_addr_i(event_slot[d]),
-      .rd_data_o(issued_rdata[d]),
-      .wr_en_i  (issue_valid_q && issue_dir == 1'(d)),
-      .wr_addr_i(issue_slot_q),
-      .wr_data_i(issue_count_q)
+        .clk_i,
+        .rd_en_i  (event_valid[d]),
+        .rd_addr_i(event_slot[d]),
+        .rd_data_o(issued_rdata[d]),
+        .wr_en_i  (issue_valid_q && issue_dir == 1'(d)),
+        .wr_addr_i(issue_slot_q),
+        .wr_data_i(issue_count_q)
     );
 
     // Forward writes the RAM read could not see
@@ -122,15 +122,15 @@ module bsp_queue_track
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stage_valid_q[d] <= 1'b0;
-        stage_slot_q[d] <= '0;
-        last_valid_q[d] <= 1'b0;
-        last_slot_q[d] <= '0;
-        last_count_q[d] <= '0;
+        stage_slot_q[d]  <= '0;
+        last_valid_q[d]  <= 1'b0;
+        last_slot_q[d]   <= '0;
+        last_count_q[d]  <= '0;
       end else begin
         stage_valid_q[d] <= event_valid[d];
         if (event_valid[d]) stage_slot_q[d] <= event_slot[d];
         last_valid_q[d] <= stage_valid_q[d];
-        last_slot_q[d] <= stage_slot_q[d];
+        last_slot_q[d]  <= stage_slot_q[d];
         last_count_q[d] <= new_count[d];
       end
     end
@@ -162,11 +162,11 @@ module bsp_queue_track
     end else begin
       issue_valid_q <= issued_valid_i;
       if (issued_valid_i) begin
-        issue_slot_q <= issued_i.slot;
+        issue_slot_q  <= issued_i.slot;
         issue_count_q <= issued_i.count;
       end
       issue_last_valid_q <= issue_valid_q;
-      issue_last_slot_q <= issue_slot_q;
+      issue_last_slot_q  <= issue_slot_q;
       issue_last_count_q <= issue_count_q;
     end
   end
@@ -204,13 +204,14 @@ module bsp_queue_track
     end
   end
 
-  assign done_o = done_q;
+  assign done_o   = done_q;
   assign status_o = status_q;
 
 `ifndef SYNTHESIS
   `BSP_ASSERT(TrackH2dLive, h2d_done_valid_i |-> !done_q[h2d_done_i.slot])
   `BSP_ASSERT(TrackD2hLive, d2h_done_valid_i |-> !done_q[d2h_done_i.slot])
-  `BSP_ASSERT(TrackIssuedLive, issued_valid_i |-> !done_q[issued_i.slot] && !arrived_q[issued_i.slot])
+  `BSP_ASSERT(TrackIssuedLive,
+              issued_valid_i |-> !done_q[issued_i.slot] && !arrived_q[issued_i.slot])
   `BSP_ASSERT(TrackDirMatch, h2d_done_valid_i |-> !dir_q[h2d_done_i.slot])
   `BSP_ASSERT(TrackDirMatchD2h, d2h_done_valid_i |-> dir_q[d2h_done_i.slot])
 `endif

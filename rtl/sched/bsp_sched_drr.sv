@@ -87,28 +87,28 @@ module bsp_sched_drr
   assign bypass = HasQuota ? (part_q & cover_q & min_ok_i) : '0;
   assign normal_req = can | wait_req;
 
-  bsp_sched_rr #(
-      .N(NumFunc)
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
   ) u_bypass_rr (
       .clk_i,
       .rst_ni,
-      .req_i   (bypass),
-      .ptr_i   (ptr_q),
-      .any_o   (bypass_any),
-      .onehot_o(bypass_onehot),
-      .index_o (bypass_index)
+      .req_i  (bypass),
+      .ptr_i  (ptr_q),
+      .valid_o(bypass_any),
+      .grant_o(bypass_onehot),
+      .index_o(bypass_index)
   );
 
-  bsp_sched_rr #(
-      .N(NumFunc)
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
   ) u_normal_rr (
       .clk_i,
       .rst_ni,
-      .req_i   (normal_req),
-      .ptr_i   (ptr_q),
-      .any_o   (normal_any),
-      .onehot_o(normal_onehot),
-      .index_o (normal_index)
+      .req_i  (normal_req),
+      .ptr_i  (ptr_q),
+      .valid_o(normal_any),
+      .grant_o(normal_onehot),
+      .index_o(normal_index)
   );
 
   // Pick, wait or raise

@@ -11,6 +11,7 @@ package bsp_sched_pkg;
   localparam int unsigned LineQuotaW = 11;
   localparam int unsigned ChargeW = 13;
   localparam int unsigned CtxOffsetW = DescLenW;
+  localparam int unsigned CtxNumStage = 3;
 
   // Deficit of an idle function and the cap above one quantum
   localparam int signed RestDeficit = MaxReqBytes;

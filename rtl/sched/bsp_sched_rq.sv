@@ -315,7 +315,7 @@ module bsp_sched_rq
 
     // Tell the completion unit about a dropped fetch, so its fetch id comes back with an error
     if (drop && sel[RQ_FETCH]) begin
-      rd_issue_valid_o = 1'b1;
+      rd_issue_valid_o   = 1'b1;
       rd_issue_o.dropped = 1'b1;
     end
   end
@@ -465,10 +465,10 @@ module bsp_sched_rq
   `BSP_ASSERT(RqGateOnEveryHeader, rq_hdr_valid_o && rq_hdr_ready_i |-> gate(
                                    gate_info[sel_src], func_bme_i, func_teardown_i))
   `BSP_ASSERT(RqOneSource, $onehot0(sel))
-  `BSP_ASSERT(RqHdrStable, rq_hdr_valid_o && !rq_hdr_ready_i |=> (rq_hdr_valid_o && $stable
-                           (rq_hdr_o)) || drop)
-  `BSP_ASSERT(RqDataStable, rq_data_valid_o && !rq_data_ready_i |=> rq_data_valid_o && $stable
-                            (rq_data_o))
+  logic hdr_wait;
+  assign hdr_wait = rq_hdr_valid_o && !rq_hdr_ready_i;
+  `BSP_ASSERT(RqHdrStable, hdr_wait |=> (rq_hdr_valid_o && $stable(rq_hdr_o)) || drop)
+  `BSP_ASSERT_STABLE(RqDataStable, rq_data_valid_o, rq_data_ready_i, rq_data_o)
   `BSP_ASSERT(RqPayRoom, pay_push |-> pay_in_ready)
   `BSP_ASSERT(RqPayLast, rq_data_valid_o |-> source_last == rq_data_last_o)
   `BSP_ASSERT(RqIssuedRoom, issued_valid_o |-> issued_ready_i)
@@ -480,10 +480,8 @@ module bsp_sched_rq
       rd_issue_valid_o && rd_issue_o.tclass == TC_DATA |-> 32'(rd_issue_o.tag) >= FirstDataTag)
   `BSP_ASSERT(RqWalkStable, walk_valid_i && !walk_ready_o |=> walk_valid_i && $stable(walk_i))
   `BSP_ASSERT(RqFetchStable, fetch_valid_i && !fetch_ready_o |=> fetch_valid_i && $stable(fetch_i))
-  `BSP_ASSERT(RqRecStable, rec_hdr_valid_i && !rec_hdr_ready_o |=> rec_hdr_valid_i && $stable
-                           (rec_hdr_i))
-  `BSP_ASSERT(RqMsiStable, msi_hdr_valid_i && !msi_hdr_ready_o |=> msi_hdr_valid_i && $stable
-                           (msi_hdr_i))
+  `BSP_ASSERT_STABLE(RqRecStable, rec_hdr_valid_i, rec_hdr_ready_o, rec_hdr_i)
+  `BSP_ASSERT_STABLE(RqMsiStable, msi_hdr_valid_i, msi_hdr_ready_o, msi_hdr_i)
   `BSP_ASSERT(RqWrStable, wr_hdr_valid_i && !wr_hdr_ready_o |=> wr_hdr_valid_i && $stable(wr_hdr_i))
   `BSP_ASSERT(RqRecDropReady, rec_drop_o |-> rec_hdr_ready_o)
   `BSP_ASSERT(RqMsiDropReady, msi_drop_o |-> msi_hdr_ready_o)

@@ -95,6 +95,7 @@ module bsp_xlat_lookup
     client_t client;
     logic [XlatIdW-1:0] id;
     func_t func;
+    queue_t qnum;
     host_addr_t iova;
     logic write;
     logic epoch;
@@ -111,6 +112,7 @@ module bsp_xlat_lookup
     client_t client;
     logic [XlatIdW-1:0] id;
     func_t func;
+    queue_t qnum;
     host_addr_t iova;
     logic write;
   } slot_t;
@@ -273,12 +275,14 @@ module bsp_xlat_lookup
       p0_op.client = slot_q[p0_op.slot].client;
       p0_op.id = slot_q[p0_op.slot].id;
       p0_op.func = slot_q[p0_op.slot].func;
+      p0_op.qnum = slot_q[p0_op.slot].qnum;
       p0_op.iova = slot_q[p0_op.slot].iova;
       p0_op.write = slot_q[p0_op.slot].write;
     end else if (take_client) begin
       p0_op.client = client_pick;
       p0_op.id = req_i[client_pick].id;
       p0_op.func = req_i[client_pick].func;
+      p0_op.qnum = req_i[client_pick].qnum;
       p0_op.iova = req_i[client_pick].iova;
       p0_op.write = req_i[client_pick].write;
     end
@@ -476,6 +480,7 @@ module bsp_xlat_lookup
             client: client_pick,
             id: req_i[client_pick].id,
             func: req_i[client_pick].func,
+            qnum: req_i[client_pick].qnum,
             iova: req_i[client_pick].iova,
             write: req_i[client_pick].write
         };
@@ -516,7 +521,7 @@ module bsp_xlat_lookup
       // The scheduler logs its own faults with the queue, and MSI-X logs FK_MSIX_XLAT
       fault_valid_q <= respond && rsp.fault != XF_NONE && p3_q.client == client_t'(XC_QUEUE);
       fault_q.func  <= p3_q.func;
-      fault_q.qnum  <= '0;
+      fault_q.qnum  <= p3_q.qnum;
       fault_q.kind  <= FK_XLAT;
       fault_q.addr  <= p3_q.iova;
     end

@@ -4,9 +4,10 @@ SCHED_DIR := build/sched/unit
 SCHED_BIN := $(SCHED_DIR)/obj/Vtb_sched
 SCHED_TB := dv/unit/sched/sched_tb_pkg.sv dv/unit/sched/sched_xlat_bfm.sv \
   dv/unit/sched/sched_tag_bfm.sv dv/unit/sched/sched_wr_bfm.sv dv/unit/sched/tb_sched.sv
-SCHED_RTL := rtl/pkg/bsp_pkg.sv rtl/common/bsp_fifo.sv rtl/common/bsp_macro_1p.sv \
-  rtl/common/bsp_macro_1r1w.sv rtl/common/bsp_ram_1r1w.sv $(sort $(wildcard rtl/sched/*.sv))
-SCHED_PKG := rtl/sched/bsp_sched_pkg.sv
+SCHED_RTL := rtl/pkg/bsp_pkg.sv rtl/common/bsp_ram_pkg.sv rtl/common/bsp_fifo.sv \
+  rtl/common/bsp_macro_1p.sv rtl/common/bsp_macro_1r1w.sv rtl/common/bsp_ram_1r1w.sv \
+  rtl/common/bsp_rr_arb.sv $(sort $(wildcard rtl/sched/*.sv))
+SCHED_PKG := rtl/common/bsp_ram_pkg.sv rtl/sched/bsp_sched_pkg.sv
 SCHED_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ns/1ps \
   --top-module tb_sched -Wno-fatal +incdir+rtl/include
 

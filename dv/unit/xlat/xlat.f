@@ -1,5 +1,6 @@
 +incdir+${BSP_ROOT}/rtl/include
 ${BSP_ROOT}/rtl/pkg/bsp_pkg.sv
+${BSP_ROOT}/rtl/common/bsp_ram_pkg.sv
 ${BSP_ROOT}/rtl/common/bsp_fifo.sv
 ${BSP_ROOT}/rtl/common/bsp_macro_1r1w.sv
 ${BSP_ROOT}/rtl/common/bsp_ram_1r1w.sv

@@ -1,0 +1,424 @@
+// MSI-X message slots
+
+`include "bsp_assert.svh"
+
+module bsp_msix_msg
+  import bsp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Function state
+    input func_mask_t                           func_teardown_i,
+    input func_mask_t                           epoch_i,
+    input func_mask_t                           msix_en_i,
+    input func_mask_t                           func_masked_i,
+    input logic       [NumFunc*MsixVectors-1:0] vector_mask_i,
+
+    // New messages
+    input  logic                       event_direct_i,
+    input  msix_event_t                event_i,
+    input  logic                       scan_alloc_i,
+    input  func_t                      scan_func_i,
+    input  logic        [MsixVecW-1:0] scan_vector_i,
+    output logic                       slot_free_o,
+    output logic                       event_func_room_o,
+    output logic                       scan_func_room_o,
+
+    // Table reads
+    output logic                            fill_valid_o,
+    output logic       [FuncW+MsixVecW-1:0] fill_entry_o,
+    input  logic                            fill_ready_i,
+    input  host_addr_t                      fill_addr_i,
+    input  logic       [              31:0] fill_data_i,
+
+    // Translation of message addresses
+    output logic      xlat_req_valid_o,
+    input  logic      xlat_req_ready_i,
+    output xlat_req_t xlat_req_o,
+    input  logic      xlat_rsp_valid_i,
+    input  xlat_rsp_t xlat_rsp_i,
+
+    // Messages to RQ
+    output logic     msi_hdr_valid_o,
+    input  logic     msi_hdr_ready_i,
+    output rq_hdr_t  msi_hdr_o,
+    input  logic     msi_drop_i,
+    output logic     msi_data_valid_o,
+    input  logic     msi_data_ready_i,
+    output rq_beat_t msi_data_o,
+
+    // Messages held back by a mask, to set their pending bits
+    output logic [NumFunc-1:0][MsixVectors-1:0] hold_o,
+
+    // Holdings and faults
+    output func_mask_t old_busy_o,
+    output logic       fault_valid_o,
+    output fault_t     fault_o
+);
+
+  localparam int unsigned NumMsg = 16;
+  localparam int unsigned MsgW = $clog2(NumMsg);
+  localparam int unsigned MsgPerFunc = 4;
+  localparam int unsigned MsgCountW = $clog2(NumMsg + 1);
+  localparam int unsigned BeatDepth = 4;
+  localparam int unsigned BeatFillW = $clog2(BeatDepth + 1);
+
+  typedef logic [MsixVecW-1:0] vector_t;
+
+  typedef enum logic [2:0] {
+    MS_FREE,
+    MS_FILL,
+    MS_READ,
+    MS_XLAT,
+    MS_XOUT,
+    MS_XWAIT,
+    MS_READY,
+    MS_SEND
+  } msg_state_e;
+
+  typedef struct packed {
+    msg_state_e  state;
+    func_t       func;
+    vector_t     vector;
+    host_addr_t  addr;
+    logic [31:0] data;
+    func_t       xfunc;
+    logic        perm_ok;
+    logic        epoch;
+    logic        cancel;
+  } msg_t;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0]  lane;
+  } beat_t;
+
+  msg_t                 msg_q            [NumMsg];
+  logic [   NumMsg-1:0] slot_free;
+  logic [     MsgW-1:0] free_index;
+  logic [MsgCountW-1:0] event_func_count;
+  logic [MsgCountW-1:0] scan_func_count;
+
+  // Find a free slot and count the slots of the two candidate functions
+  always_comb begin
+    event_func_count = '0;
+    scan_func_count = '0;
+    free_index = '0;
+    for (int m = 0; m < NumMsg; m++) begin
+      slot_free[m] = (msg_q[m].state == MS_FREE);
+      if (!slot_free[m] && msg_q[m].func == event_i.func) event_func_count += 1'b1;
+      if (!slot_free[m] && msg_q[m].func == scan_func_i) scan_func_count += 1'b1;
+    end
+    for (int m = NumMsg - 1; m >= 0; m--) begin
+      if (slot_free[m]) free_index = MsgW'(m);
+    end
+  end
+
+  assign slot_free_o = |slot_free;
+  assign event_func_room_o = event_func_count < MsgCountW'(MsgPerFunc);
+  assign scan_func_room_o = scan_func_count < MsgCountW'(MsgPerFunc);
+
+  // Table reads for new messages
+  logic [NumMsg-1:0] fill_wait;
+  logic [  MsgW-1:0] fill_index;
+  logic              fill_start;
+
+  always_comb begin
+    fill_index = '0;
+    for (int m = NumMsg - 1; m >= 0; m--) begin
+      fill_wait[m] = (msg_q[m].state == MS_FILL);
+      if (fill_wait[m]) fill_index = MsgW'(m);
+    end
+  end
+
+  assign fill_valid_o = |fill_wait;
+  assign fill_entry_o = {msg_q[fill_index].func, msg_q[fill_index].vector};
+  assign fill_start   = fill_valid_o && fill_ready_i;
+
+  // Translation requests
+  logic       [NumMsg-1:0] xlat_wait;
+  logic       [  MsgW-1:0] xlat_index;
+  logic                    xlat_load;
+  logic                    xlat_valid_q;
+  logic       [  MsgW-1:0] xlat_slot_q;
+  logic                    xlat_take;
+  logic       [  MsgW-1:0] rsp_slot;
+  func_t                   rsp_func;
+  host_addr_t              rsp_iova;
+  logic                    rsp_cancel;
+  host_addr_t              rsp_addr;
+  logic                    rsp_retry;
+  logic                    rsp_fault;
+  logic                    unused_rsp_bits;
+
+  always_comb begin
+    xlat_index = '0;
+    for (int m = NumMsg - 1; m >= 0; m--) begin
+      xlat_wait[m] = (msg_q[m].state == MS_XLAT) && !func_teardown_i[msg_q[m].func];
+      if (xlat_wait[m]) xlat_index = MsgW'(m);
+    end
+  end
+
+  assign xlat_take = xlat_valid_q && xlat_req_ready_i;
+  assign xlat_load = (|xlat_wait) && (!xlat_valid_q || xlat_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlat_valid_q <= 1'b0;
+      xlat_slot_q  <= '0;
+    end else if (xlat_load) begin
+      xlat_valid_q <= 1'b1;
+      xlat_slot_q  <= xlat_index;
+    end else if (xlat_take) begin
+      xlat_valid_q <= 1'b0;
+    end
+  end
+
+  assign xlat_req_valid_o = xlat_valid_q;
+  assign xlat_req_o.func = msg_q[xlat_slot_q].func;
+  assign xlat_req_o.qnum = '0;
+  assign xlat_req_o.iova = msg_q[xlat_slot_q].addr;
+  assign xlat_req_o.write = 1'b1;
+  assign xlat_req_o.id = XlatIdW'(xlat_slot_q);
+
+  assign rsp_slot = MsgW'(xlat_rsp_i.id);
+  assign rsp_func = msg_q[rsp_slot].func;
+  assign rsp_iova = msg_q[rsp_slot].addr;
+  assign rsp_cancel = msg_q[rsp_slot].cancel;
+  assign unused_rsp_bits = ^{xlat_rsp_i.id[XlatIdW-1:MsgW], xlat_rsp_i.leaf.va_page,
+                             xlat_rsp_i.leaf.read};
+
+  // Place the message address in the translated leaf
+  always_comb begin
+    unique case (xlat_rsp_i.leaf.size)
+      LEAF_4K: rsp_addr = {xlat_rsp_i.leaf.pa_page, rsp_iova[11:0]};
+      LEAF_2M: rsp_addr = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:21], rsp_iova[20:0]};
+      LEAF_1G: rsp_addr = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:30], rsp_iova[29:0]};
+      default: rsp_addr = rsp_iova;
+    endcase
+    rsp_fault = xlat_rsp_valid_i && !xlat_rsp_i.retry && (xlat_rsp_i.fault != XF_NONE);
+    rsp_retry = xlat_rsp_valid_i && !rsp_fault
+                && (xlat_rsp_i.retry || (xlat_rsp_i.leaf.epoch != epoch_i[rsp_func]));
+  end
+
+  // Message output
+  logic    [   NumMsg-1:0] send_ready;
+  logic    [   NumMsg-1:0] send_stale;
+  logic    [   NumMsg-1:0] send_drop;
+  logic    [   NumMsg-1:0] send_hold;
+  logic    [     MsgW-1:0] send_index;
+  logic                    hdr_valid_q;
+  logic    [     MsgW-1:0] hdr_slot_q;
+  rq_hdr_t                 hdr_q;
+  logic                    hdr_take;
+  logic                    hdr_load;
+  logic                    beat_in_ready;
+  logic                    beat_push;
+  beat_t                   beat_in;
+  beat_t                   beat_out;
+  logic    [BeatFillW-1:0] beat_count;
+
+  // Check translated messages against the current state
+  always_comb begin
+    send_index = '0;
+    for (int m = NumMsg - 1; m >= 0; m--) begin
+      send_ready[m] = 1'b0;
+      send_stale[m] = 1'b0;
+      send_drop[m]  = 1'b0;
+      send_hold[m]  = 1'b0;
+      if (msg_q[m].state == MS_READY) begin
+        if (!msix_en_i[msg_q[m].func]) send_drop[m] = 1'b1;
+        else if (func_masked_i[msg_q[m].func] || vector_mask_i[{msg_q[m].func, msg_q[m].vector}])
+          send_hold[m] = 1'b1;
+        else if (msg_q[m].epoch != epoch_i[msg_q[m].func]) send_stale[m] = 1'b1;
+        else send_ready[m] = 1'b1;
+      end
+      if (send_ready[m]) send_index = MsgW'(m);
+    end
+  end
+
+  assign hdr_take = hdr_valid_q && msi_hdr_ready_i;
+  assign hdr_load = (|send_ready) && (!hdr_valid_q || hdr_take)
+                    && (beat_count <= BeatFillW'(BeatDepth - 2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_valid_q <= 1'b0;
+      hdr_slot_q <= '0;
+      hdr_q <= '0;
+    end else if (hdr_load) begin
+      hdr_valid_q <= 1'b1;
+      hdr_slot_q <= send_index;
+      hdr_q.hdr <= mem_hdr(msg_q[send_index].addr, 13'd4, 1'b1, 8'd0);
+      hdr_q.func <= msg_q[send_index].func;
+      hdr_q.translated <= 1'b1;
+      hdr_q.xfunc <= msg_q[send_index].xfunc;
+      hdr_q.perm_ok <= msg_q[send_index].perm_ok;
+      hdr_q.epoch <= msg_q[send_index].epoch;
+      hdr_q.beats <= BeatCountW'(1);
+    end else if (hdr_take) begin
+      hdr_valid_q <= 1'b0;
+    end
+  end
+
+  assign msi_hdr_valid_o = hdr_valid_q;
+  assign msi_hdr_o = hdr_q;
+
+  // Queue the payload of each message that passed the gate
+  assign beat_push = hdr_take && !msi_drop_i;
+  assign beat_in.data = msg_q[hdr_slot_q].data;
+  assign beat_in.lane = msg_q[hdr_slot_q].addr[5:2];
+
+  bsp_fifo #(
+      .Width($bits(beat_t)),
+      .Depth(BeatDepth)
+  ) u_beats (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (beat_push),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(msi_data_valid_o),
+      .out_ready_i(msi_data_ready_i),
+      .out_data_o (beat_out),
+      .count_o    (beat_count)
+  );
+
+  always_comb begin
+    msi_data_o.data = {NumLane{beat_out.data}};
+    msi_data_o.dw_en = '0;
+    msi_data_o.dw_en[beat_out.lane] = 1'b1;
+    msi_data_o.last = 1'b1;
+  end
+
+  // Step each slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NumMsg; m++) msg_q[m] <= '0;
+    end else begin
+      for (int m = 0; m < NumMsg; m++) begin
+        unique case (msg_q[m].state)
+          MS_FILL: begin
+            if (func_teardown_i[msg_q[m].func]) msg_q[m].state <= MS_FREE;
+            else if (fill_start && fill_index == MsgW'(m)) msg_q[m].state <= MS_READ;
+          end
+          MS_READ: begin
+            msg_q[m].state <= MS_XLAT;
+            msg_q[m].addr  <= fill_addr_i;
+            msg_q[m].data  <= fill_data_i;
+          end
+          MS_XLAT: begin
+            if (func_teardown_i[msg_q[m].func]) msg_q[m].state <= MS_FREE;
+            else if (xlat_load && xlat_index == MsgW'(m)) msg_q[m].state <= MS_XOUT;
+          end
+          MS_XOUT: begin
+            if (func_teardown_i[msg_q[m].func]) msg_q[m].cancel <= 1'b1;
+            if (xlat_take) msg_q[m].state <= MS_XWAIT;
+          end
+          MS_XWAIT: begin
+            if (func_teardown_i[msg_q[m].func]) msg_q[m].cancel <= 1'b1;
+            if (xlat_rsp_valid_i && rsp_slot == MsgW'(m)) begin
+              if (msg_q[m].cancel || func_teardown_i[msg_q[m].func] || rsp_fault) begin
+                msg_q[m].state <= MS_FREE;
+              end else if (rsp_retry) begin
+                msg_q[m].state <= MS_XLAT;
+              end else begin
+                msg_q[m].state <= MS_READY;
+                msg_q[m].addr <= rsp_addr;
+                msg_q[m].xfunc <= xlat_rsp_i.leaf.func;
+                msg_q[m].perm_ok <= xlat_rsp_i.leaf.write;
+                msg_q[m].epoch <= xlat_rsp_i.leaf.epoch;
+              end
+            end
+          end
+          MS_READY: begin
+            if (send_drop[m] || send_hold[m]) msg_q[m].state <= MS_FREE;
+            else if (send_stale[m]) msg_q[m].state <= MS_XLAT;
+            else if (hdr_load && send_index == MsgW'(m)) msg_q[m].state <= MS_SEND;
+          end
+          MS_SEND: begin
+            if (hdr_take) msg_q[m].state <= MS_FREE;
+          end
+          default: begin
+            msg_q[m].cancel <= 1'b0;
+            if (free_index == MsgW'(m) && event_direct_i) begin
+              msg_q[m].state  <= MS_FILL;
+              msg_q[m].func   <= event_i.func;
+              msg_q[m].vector <= event_i.vector;
+            end else if (free_index == MsgW'(m) && scan_alloc_i) begin
+              msg_q[m].state  <= MS_FILL;
+              msg_q[m].func   <= scan_func_i;
+              msg_q[m].vector <= scan_vector_i;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Return formed messages of masked vectors to their pending bits
+  always_comb begin
+    hold_o = '0;
+    for (int m = 0; m < NumMsg; m++) begin
+      if (send_hold[m]) hold_o[msg_q[m].func][msg_q[m].vector] = 1'b1;
+    end
+  end
+
+  // Report holdings and faults
+  always_comb begin
+    old_busy_o = '0;
+    for (int m = 0; m < NumMsg; m++) begin
+      if ((msg_q[m].state == MS_READY || msg_q[m].state == MS_SEND)
+          && msg_q[m].epoch != epoch_i[msg_q[m].func]) begin
+        old_busy_o[msg_q[m].func] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_o <= 1'b0;
+      fault_o <= '0;
+    end else begin
+      fault_valid_o <= rsp_fault && !rsp_cancel && !func_teardown_i[rsp_func];
+      if (rsp_fault) begin
+        fault_o.func <= rsp_func;
+        fault_o.qnum <= '0;
+        fault_o.kind <= FK_MSIX_XLAT;
+        fault_o.addr <= rsp_iova;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NumFunc-1:0][MsgCountW-1:0] func_count;
+  logic over_cap;
+
+  always_comb begin
+    func_count = '0;
+    over_cap   = 1'b0;
+    for (int m = 0; m < NumMsg; m++) begin
+      if (msg_q[m].state != MS_FREE) func_count[msg_q[m].func] += 1'b1;
+    end
+    for (int f = 0; f < NumFunc; f++) begin
+      if (func_count[f] > MsgCountW'(MsgPerFunc)) over_cap = 1'b1;
+    end
+  end
+
+  `BSP_ASSERT(MsixPerFuncBound, !over_cap)
+  `BSP_ASSERT_STABLE(MsixXlatStable, xlat_req_valid_o, xlat_req_ready_i, xlat_req_o)
+  `BSP_ASSERT_STABLE(MsixHdrStable, msi_hdr_valid_o, msi_hdr_ready_i, msi_hdr_o)
+  `BSP_ASSERT_STABLE(MsixDataStable, msi_data_valid_o, msi_data_ready_i, msi_data_o)
+  `BSP_ASSERT(MsixDropWithReady, msi_drop_i |-> msi_hdr_valid_o && msi_hdr_ready_i)
+  `BSP_ASSERT(MsixBeatRoom, beat_push |-> beat_in_ready)
+  `BSP_ASSERT(MsixRspExpected, xlat_rsp_valid_i |-> msg_q[rsp_slot].state == MS_XWAIT)
+  `BSP_ASSERT(MsixOneAlloc, !(event_direct_i && scan_alloc_i))
+  `BSP_ASSERT(MsixAllocFree, (event_direct_i || scan_alloc_i) |-> slot_free[free_index])
+  `BSP_ASSERT(
+      MsixSendDeliverable,
+      hdr_load |-> msix_en_i[msg_q[send_index].func] && !func_masked_i[msg_q[send_index].func])
+`endif
+
+endmodule

@@ -103,7 +103,6 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
   drain is in order. No test exercises it yet.
 - A table walk stale-marked by an FLR's invalidation still waits for its host read, so an FLR that starts just after
   such a read is issued can take about one host round trip longer than 600 cycles.
-- Completion faults of the queue client carry queue 0, because bsp_xlat does not know the queue.
 - Throughput with a translation miss on every 4 KiB copy (each copy on a new page) is not measured. The
   throughput test warms its translations first.
 - FLR of all 63 VFs at once is not tested. The scrub clears valid bits in one cycle, and four VFs together
