@@ -10,6 +10,9 @@ TB_SOURCES := dv/model/bsp_mem_pkg.sv $(TB_REF) dv/tb/bsp_tb_pkg.sv dv/tb/bsp_ho
   dv/tb/bsp_mmio_bfm.sv dv/tb/bsp_sideband_bfm.sv dv/tb/bsp_axi_mem.sv dv/tests/bsp_tests.sv \
   dv/tb/bsp_tb_top.sv dv/tb/bsp_dpi.c
 TB_OPT ?= -O1
+# Run every TB_SHARDS-th listed test, starting at TB_SHARD
+TB_SHARDS ?= 1
+TB_SHARD ?= 0
 TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
   --output-split 20000 --output-split-cfuncs 20000 \
   --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
@@ -26,7 +29,7 @@ $(TB_F): $(TB_RTL_ROOT)/rtl/bsp_ep.f
 	  grep -q "$$(basename $$p)" $< || echo "$$p"; done); \
 	awk -v extra="$$extra" '{ print } /rtl\/pkg\/bsp_pkg.sv/ && extra != "" { print extra }' $< > $@
 
-$(TB_BIN): $(TB_SOURCES) dv/tests/bsp_tests_more.sv $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
+$(TB_BIN): $(TB_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
 	@echo "Building the testbench in $(TB_DIR)"
 	@mkdir -p $(TB_DIR)
 	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(TB_SOURCES) \
@@ -38,8 +41,11 @@ tb-build: $(TB_BIN)
 run: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs; \
 	passed=0; failed=0; known=0; \
+	index=0; \
 	while read -r name test_seed; do \
 	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  index=$$((index + 1)); \
+	  [ $$(( (index - 1) % $(TB_SHARDS) )) -eq $(TB_SHARD) ] || continue; \
 	  log=$(TB_DIR)/logs/$$name.$${test_seed:-1}.log; \
 	  echo "Running $$name (seed $${test_seed:-1})"; \
 	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} > $$log 2>&1 < /dev/null; \

@@ -7,23 +7,41 @@ logs=build/test
 mkdir -p "$logs"
 
 # Suites: name and command; each prints PASS/FAIL lines and a closing "N passed, N failed"
+shards=${TOP_SHARDS:-4}
 suites=(
   "unit_cpl|make -s -f dv/unit/cpl/unit.mk run"
   "unit_sched|make -s -f dv/unit/sched/unit.mk run"
   "unit_xlat|make -s -f dv/unit/xlat/unit.mk run"
-  "top|make -s -f dv/tests.mk run"
 )
+for ((shard = 0; shard < shards; shard++)); do
+  suites+=("top$shard|make -s -f dv/tests.mk run TB_SHARDS=$shards TB_SHARD=$shard")
+done
 
 known=dv/known_issues.txt
 passed=0
 failed=0
 known_failed=0
 
-# Start every suite at once; each builds in its own folder
+# Start the unit suites, build the top-level testbench once, then start its shards
 declare -A pids
+built=unknown
 for entry in "${suites[@]}"; do
   name=${entry%%|*}
   command=${entry#*|}
+  if [ $built = unknown ] && [[ $name == top* ]]; then
+    echo "test: building the top-level testbench"
+    if make -s -f dv/tests.mk tb-build >"$logs/top_build.log" 2>&1; then
+      built=yes
+    else
+      built=no
+      echo "test: top-level build failed, see $logs/top_build.log"
+      tail -n 20 "$logs/top_build.log"
+    fi
+  fi
+  # A shard without a testbench prints no result line and counts as failed
+  if [[ $name == top* ]] && [ $built = no ]; then
+    command=false
+  fi
   echo "test: starting suite $name"
   $command >"$logs/$name.log" 2>&1 &
   pids[$name]=$!
