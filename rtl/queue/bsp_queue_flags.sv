@@ -96,7 +96,7 @@ module bsp_queue_flags
       if (bme_scan_bits[q]) bme_index = QueueW'(q);
     end
     bme_qid_o  = qid(func_t'(bme_scan_q), bme_index);
-    bme_emit_o = bme_hit && !halt_fault_i;
+    bme_emit_o = bme_hit && !halt_fault_i && !size_fault_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -133,6 +133,7 @@ module bsp_queue_state
   logic [DescCountW-1:0] fetch_count;
   ring_index_t fetch_ahead;
   logic size_fault, halt_fault;
+  logic op_halt;
   logic set_first, clear_nonempty;
   slot_t set_first_slot;
   logic  set_linked;
@@ -457,6 +458,8 @@ module bsp_queue_state
   end
 
   // Report results
+  assign op_halt = halt_fault || size_fault;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_op_valid_o <= 1'b0;
@@ -479,12 +482,13 @@ module bsp_queue_state
           kind: bell_fault ? FK_DOORBELL : FK_DESC,
           addr: bell_fault ? {32'b0, reg_q.wdata[31:0]} : 64'b0
       };
-      fault_valid_o[1] <= halt_fault || bme_emit;
+      // A bad ring size at enable halts the queue too
+      fault_valid_o[1] <= halt_fault || size_fault || bme_emit;
       fault_o[1] <= '{
-          func: qid_func(halt_fault ? b_qid_q : bme_qid),
-          qnum: qid_queue(halt_fault ? b_qid_q : bme_qid),
+          func: qid_func(op_halt ? b_qid_q : bme_qid),
+          qnum: qid_queue(op_halt ? b_qid_q : bme_qid),
           kind: FK_QUEUE_HALT,
-          addr: halt_fault ? {48'b0, st.head} : 64'b0
+          addr: op_halt ? {48'b0, st.head} : 64'b0
       };
     end
   end
@@ -507,6 +511,7 @@ module bsp_queue_state
 `ifndef SYNTHESIS
   `BSP_ASSERT(StateNextWriteOne, !(chain_valid_i && set_linked))
   `BSP_ASSERT(StateOneOpInFlight, b_valid_q |-> !a_fire)
+  `BSP_ASSERT(StateOneHaltCause, !(halt_fault && size_fault))
   `BSP_ASSERT(StateAckWithValid, reg_ack_o |-> reg_valid_i)
   `BSP_ASSERT(StatePopIsFirst, free_valid_o |-> first_q[free_slot_o])
   `BSP_ASSERT(StateRetValidHold, ret_valid_i && !ret_ready_o |=> ret_valid_i && $stable(ret_i))

@@ -405,6 +405,9 @@ module bsp_regs
       if (cur_done) begin
         fault_o.func <= cur_q.target;
         fault_o.qnum <= '0;
+        if (cur_q.unit == RU_QUEUE && cur_q.offset < QueueRegEnd) begin
+          fault_o.qnum <= queue_t'(cur_q.offset >> $clog2(FnQueueStride));
+        end
         fault_o.kind <= FK_MMIO;
         fault_o.addr <= HostAddrW'(cur_q.offset);
       end
