@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each row is a fault found in the plan by working a concrete case through it, with the fix now in the specification and the test or run that covers it. Rows R1 to R15 come from the review of the first plan and rows S1 to S5 from the review of the revised plan. The status column is updated as the covering tests land.
+Each row is a fault found in the plan by working a concrete case through it, with the fix now in the specification and the test or run that covers it. Rows R1 to R15 come from the review of the first plan, rows S1 to S5 from the review of the revised plan, and rows T1 to T7 from a read of the landed RTL and tests. The status column is updated as the covering tests land.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The minimum bypass applies only when the deficit covers the request, and an idle function's deficit rests at one maximum request.
      - ``test_fairness_weights_with_minimums``
-     - passes (reads)
+     - reads pass; writes fail (``test_fairness_writes``), known issue
    * - R3
      - A record translated before an invalidation waited for the RQ header channel. The barrier did not ask bsp_queue, completed, and the record then wrote a page the host had already reused. A translated fetch waiting for a tag failed the same way.
      - high
@@ -79,7 +79,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The pick chooses only among functions whose deficit covers their next request, and every deficit is raised at once when none can send.
      - ``test_throughput_weight_one``
-     - no separate test yet
+     - passes (91.0% H2D, 93.4% D2H)
    * - R12
      - Each doorbell of a storming VF read and wrote the single-port queue-state SRAM, starving every function's prefetch and retirement and backing up CQ.
      - high
@@ -127,10 +127,52 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with up to eight neighbouring leaves, so one walk serves 32 KiB of a sequential copy.
      - ``test_throughput_translation_misses``
-     - no separate test yet
+     - fails (20.8% H2D, 8.1% D2H), known issue
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high
      - Per-function state is held behind valid bits in flops and cleared by a one-cycle scrub pulse, so any number of functions scrub at once.
      - ``test_flr_several_vfs`` (FLR done within 600 cycles for each)
      - passes (150 cycles)
+   * - T1
+     - The completion drain is one in-order job queue. A job of a function in teardown is cancelled only at the head, so with other functions' lines ahead of it and AXI write backpressure, FLR done came 612 cycles after the VF's last completion.
+     - high
+     - Lines of a function in teardown are freed, and its busy count dropped, without waiting for other functions' AXI writes. Only bursts of that function already sent are waited for.
+     - ``test_flr_behind_other_drain``
+     - fix not landed; test fails (793 cycles), known issue
+   * - T2
+     - A table walk for a VF, already marked stale by the VF's FLR invalidation, held FLR done until its host read returned, about one round trip past the limit.
+     - high
+     - A table read is counted against no function. Its walker and tag stay busy until its completion or timeout, and FLR done does not wait for it.
+     - ``test_flr_stale_walk``
+     - fix not landed; test fails (612 cycles), known issue
+   * - T3
+     - ``test_flr_several_vfs`` checked FLR done against 664 cycles instead of 600.
+     - medium
+     - Every FLR check compares with exactly 600 cycles from the later of the VF's last completion and its timeout, in one shared task.
+     - ``test_flr_several_vfs``
+     - passes, checked against 600 cycles
+   * - T4
+     - FLR of all 63 VFs at once while the PF copies was never run.
+     - medium
+     - A test that checks each FLR done, the PF's queues and the PF's share during the teardown.
+     - ``test_flr_all_vfs_pf_traffic``
+     - fails on an RQ handshake assertion, known issue
+   * - T5
+     - Translation faults of the queue client carried queue 0, because bsp_xlat did not know the queue. A refused queue-register write also logged queue 0, and a bad ring size at enable halted the queue without FK_QUEUE_HALT.
+     - medium
+     - Translation requests carry the queue. bsp_regs logs the queue of a queue-register offset, and a ring-size halt raises FK_QUEUE_HALT.
+     - ``test_fault_log_fields`` (queue field of every fault class)
+     - queue fields pass for every class but FK_GATE_DROP, known issue
+   * - T6
+     - The full-size design never reached a timed netlist, because logic in flip-flop tables was too large for synthesis to finish.
+     - high
+     - Tables read at one index per cycle move into RAMs behind the wrappers, and multi-port tables are written as explicit flop arrays.
+     - ``make synth``
+     - not done, known issue
+   * - T7
+     - Several modules were past 600 lines of logic, two round-robin pickers repeated each other and both RAM wrappers repeated the macro choice.
+     - low
+     - bsp_sched_ctx, bsp_msix and bsp_queue_state are split at pipeline and table boundaries, bsp_rr_arb is the one arbiter and bsp_ram_pkg holds the macro choice. bsp_cpl_drain is not split yet.
+     - Full top-level list, unchanged results
+     - passes; bsp_cpl_drain split not landed

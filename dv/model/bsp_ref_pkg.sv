@@ -58,6 +58,7 @@ package bsp_ref_pkg;
     longint unsigned pos;
     status_e status;
     fault_kind_e kind;
+    longint addr;
   } copy_event_t;
 
   class ref_record;
@@ -138,6 +139,8 @@ package bsp_ref_pkg;
     protected bit func_mse[NumFunc];
     protected bit func_msix_en[NumFunc];
     protected bit func_msix_mask[NumFunc];
+    protected int func_mps[NumFunc];
+    protected int func_mrrs[NumFunc];
     protected bit func_lenient[NumFunc];
     protected bit [14:0] fault_status_required[NumFunc];
     protected bit [14:0] fault_status_allowed[NumFunc];
@@ -334,7 +337,8 @@ package bsp_ref_pkg;
 
         int read_error = host_read_error(entry_addr & ~64'h3f, 64);
         if (read_error != 0 || !func_bme[0]) begin
-          if (read_error != 0) add_fault(0, 0, host_fault(read_error), 0, 1);
+          if (read_error != 0)
+            add_fault(0, 0, host_fault(read_error), 0, 1, longint'(entry_addr & ~64'h3f));
           result.fault = XF_WALK_ERROR;
           return result;
         end
@@ -389,11 +393,11 @@ package bsp_ref_pkg;
       ref_msi msi;
 
       if (tr.fault != XF_NONE) begin
-        add_fault(func, NoQueue, FK_MSIX_XLAT, 1);
+        add_fault(func, 0, FK_MSIX_XLAT, 1, 0, longint'(addr));
         return;
       end
       if (!func_bme[func]) begin
-        add_fault(func, NoQueue, FK_GATE_DROP, 1);
+        add_fault(func, 0, FK_GATE_DROP, 1, 0, longint'(tr.pa));
         return;
       end
 
@@ -528,6 +532,15 @@ package bsp_ref_pkg;
 
     // Copies
 
+    // Position of the first byte of the request that holds position at, for fault addresses
+    protected function longint unsigned request_start(int func, bit d2h, addr_t iova,
+                                                      longint unsigned at);
+      int code = d2h ? func_mps[func] : func_mrrs[func];
+      longint unsigned limit = (code >= 2) ? 64'd512 : 64'd128 << code;
+      longint unsigned offset = (iova + at) & (limit - 1);
+      return (offset > at) ? 0 : at - offset;
+    endfunction
+
     // Runs the data movement of one descriptor and returns the allowed statuses
     protected function bit [15:0] run_copy(ref_desc desc, addr_t iova, addr_t dev_off,
                                            longint unsigned len, bit shadow);
@@ -551,7 +564,7 @@ package bsp_ref_pkg;
         xlat_result_t tr = translate(func, iova + pos, d2h);
         segment_t segment;
         if (tr.fault != XF_NONE) begin
-          events.push_back('{pos, ST_XLAT_FAULT, FK_XLAT});
+          events.push_back('{pos, ST_XLAT_FAULT, FK_XLAT, longint'(iova + pos)});
           break;
         end
         segment.pos = pos;
@@ -566,7 +579,9 @@ package bsp_ref_pkg;
       if (dev_off >= size) aperture_end = 0;
       else if (dev_off + len > size || dev_off + len < dev_off) aperture_end = size - dev_off;
       else aperture_end = len;
-      if (aperture_end < issue_end) events.push_back('{aperture_end, ST_APERTURE, FK_APERTURE});
+      if (aperture_end < issue_end)
+        events.push_back('{aperture_end, ST_APERTURE, FK_APERTURE,
+                           longint'(dev_off + request_start(func, d2h, iova, aperture_end))});
       if (aperture_end > issue_end) aperture_end = issue_end;
 
       // Find failing host reads
@@ -576,8 +591,12 @@ package bsp_ref_pkg;
             error_range_t range = host_errors[e];
             if (overlaps(segments[s].pa, segments[s].len, range.addr, range.len)) begin
               longint unsigned at = segments[s].pos;
+              longint unsigned first;
               if (host_errors[e].addr > segments[s].pa) at += host_errors[e].addr - segments[s].pa;
-              events.push_back('{at, host_status(range.kind), host_fault(range.kind)});
+              first = request_start(func, 0, iova, at);
+              if (first < segments[s].pos) first = segments[s].pos;
+              events.push_back('{at, host_status(range.kind), host_fault(range.kind),
+                                 longint'(segments[s].pa + (first - segments[s].pos))});
             end
           end
         end
@@ -590,7 +609,8 @@ package bsp_ref_pkg;
         addr_t first = base + dev_off;
         if (overlaps(first, aperture_end, start, stop - start)) begin
           longint unsigned at = (start > first) ? start - first : 0;
-          events.push_back('{at, ST_AXI_ERR, d2h ? FK_AXI_RD : FK_AXI_WR});
+          events.push_back('{at, ST_AXI_ERR, d2h ? FK_AXI_RD : FK_AXI_WR,
+                             longint'(dev_off + request_start(func, d2h, iova, at))});
         end
       end
 
@@ -635,7 +655,10 @@ package bsp_ref_pkg;
         foreach (events[e]) if (events[e].pos < first_pos) first_pos = events[e].pos;
         foreach (events[e]) begin
           status_set[4'(events[e].status)] = 1;
-          add_fault(func, desc.qnum, events[e].kind, events[e].pos == first_pos, 1);
+          add_fault(func, desc.qnum, events[e].kind, events[e].pos == first_pos, 1, events[e].addr);
+
+          // Allow later requests of the copy to fail too, each at its own address
+          add_fault(func, desc.qnum, events[e].kind, 0, 1);
         end
       end
       desc_unknown(desc);
@@ -788,7 +811,7 @@ package bsp_ref_pkg;
       int tail = int'(value[15:0]);
 
       if (!state.enabled || tail >= (1 << state.log2_size) || strobe[1:0] != 2'b11) begin
-        add_fault(func, qnum, FK_DOORBELL, 1);
+        add_fault(func, qnum, FK_DOORBELL, 1, 0, (strobe == 8'h0f) ? longint'(value[31:0]) : -1);
         return;
       end
       state.tail = tail;
@@ -883,6 +906,9 @@ package bsp_ref_pkg;
     // Bus-master clear halts the queues at the last record that reached the host
     protected function void bus_master_clear(int func);
       forget_pending(func);
+
+      // Allow queued requests to be dropped at the gate, messages with queue 0
+      add_fault(func, 0, FK_GATE_DROP, 0, 1);
       for (int q = 0; q < QueuesPerFunc; q++) begin
         ref_queue state = queues[func][q];
         ref_record keep[$];
@@ -892,6 +918,7 @@ package bsp_ref_pkg;
         state.head = state.retired_head;
         state.wrap = state.retired_wrap;
         state.fetch = state.tail;
+        add_fault(func, q, FK_GATE_DROP, 0, 1);
         if (state.halted) add_fault(func, q, FK_QUEUE_HALT, 0);
         else halt_queue(func, q, ST_GATE_DROP);
       end
@@ -922,6 +949,8 @@ package bsp_ref_pkg;
       func_mse[func] = mse;
       func_msix_en[func] = msix_en;
       func_msix_mask[func] = msix_mask;
+      func_mps[func] = mps_code;
+      func_mrrs[func] = mrrs_code;
       deliver_pending(func);
     endfunction
 
@@ -956,6 +985,13 @@ package bsp_ref_pkg;
       if (word[15:0] == MgInvAddr) return 64'hffff_ffff_ffff_f000;
       if (word[15:0] == MgPfVector) return 64'h0000_0000_0000_1f1f;
       return 0;
+    endfunction
+
+    // Queue that a refused write names. The unused half of a queue block may name any.
+    protected function int mmio_queue(int bar, addr_t word);
+      if (bar != FuncBar || word >= QueueRegEnd) return 0;
+      if (word[5:0] >= 6'h20) return NoQueue;
+      return int'(word / addr_t'(FnQueueStride));
     endfunction
 
     protected function bit func_word_mapped(addr_t word);
@@ -1028,7 +1064,8 @@ package bsp_ref_pkg;
       if (bar == FuncBar) mapped = func_word_mapped(word);
       else mapped = bar == MgmtBar && func == 0 && mgmt_word_mapped(word);
       if (!func_enabled(func) || !func_mse[func] || !mapped || lane + nbytes > 8) begin
-        add_fault(func, NoQueue, FK_MMIO, 1);
+        int qnum = mmio_queue(bar, word);
+        add_fault(func, qnum, FK_MMIO, 1, 0, (qnum == NoQueue) ? -1 : longint'(offset));
         return;
       end
 

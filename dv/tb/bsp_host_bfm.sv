@@ -68,11 +68,18 @@ module bsp_host_bfm
     addr_t start;
     int bytes;
     longint unsigned ready_cycle;
+    longint unsigned accept_cycle;
+    int unsigned writes_ahead;
   } host_read_t;
 
   host_read_t reads[$];
   cpl_tlp_t read_cpls[int][$];
   bit tag_busy[int];
+
+  // Reads wait here until every posted write accepted before them has landed
+  host_read_t held_reads[$];
+  int unsigned write_headers;
+  int unsigned writes_landed;
 
   // Writes waiting for their payload
   typedef struct {
@@ -122,14 +129,40 @@ module bsp_host_bfm
   late_cpl_t late_cpls[$];
   int unsigned late_sent;
 
+  // Header cycles of reads that the host lets time out, by function
+  longint unsigned timeout_log[int][$];
+
+  // Cycle of each function's latest request header
+  longint unsigned request_cycle[int];
+
+  // Payload bytes moved per function since reset, reads and writes
+  longint unsigned read_total[int];
+  longint unsigned write_total[int];
+
+  // One table read to watch, found by its table address
+  addr_t watch_base;
+  addr_t watch_size = 0;
+  int watch_tag = -1;
+  longint unsigned watch_accept;
+  longint unsigned watch_done;
+  event watch_seen;
+
   // Drop everything in flight, as the controller does on reset
   function automatic void drop_pending();
     reads.delete();
     read_cpls.delete();
     tag_busy.delete();
+    held_reads.delete();
+    write_headers = 0;
+    writes_landed = 0;
     writes.delete();
     beats.delete();
     late_cpls.delete();
+    timeout_log.delete();
+    read_total.delete();
+    write_total.delete();
+    request_cycle.delete();
+    watch_tag = -1;
   endfunction
 
   function automatic bit func_enabled(int func);
@@ -268,6 +301,7 @@ module bsp_host_bfm
     if (err >= 0) begin
       kind = host_errors[err].kind;
       position = host_errors[err].position;
+      if (kind == HE_DROP) timeout_log[rd.func].push_back(rd.accept_cycle);
     end
     while (piece_start < finish) begin
       addr_t boundary = (piece_start / addr_t'(split_bytes) + 1) * addr_t'(split_bytes);
@@ -338,6 +372,7 @@ module bsp_host_bfm
     host_errors.delete();
     plan_read(rd);
     host_errors = saved;
+    timeout_log[rd.func].push_back(rd.accept_cycle);
     foreach (read_cpls[rd.tag][i]) begin
       late_cpl_t entry;
       entry.tlp = read_cpls[rd.tag][i];
@@ -366,6 +401,13 @@ module bsp_host_bfm
       walk_cycle = cycle;
       if (func != 0 || bytes != 64 || start[5:0] != 0)
         tb_error($sformatf("table read tag %0d by f%0d at %h+%0d", tag, func, start, bytes));
+      if (watch_size != 0 && start >= watch_base && start < watch_base + watch_size) begin
+        watch_tag = tag;
+        watch_accept = cycle;
+        watch_done = 0;
+        watch_size = 0;
+        -> watch_seen;
+      end
     end else if (tag < int'(FirstDataTag)) begin
       if (start[4:0] != 0 || bytes % 32 != 0 || bytes > 256 ||
           (start >> 8) != ((start + addr_t'(bytes) - 1) >> 8))
@@ -376,11 +418,33 @@ module bsp_host_bfm
     rd.start = start;
     rd.bytes = bytes;
     rd.ready_cycle = cycle + longint'(latency) + longint'(rng.below(latency_jitter + 1));
+    rd.accept_cycle = cycle;
+    rd.writes_ahead = write_headers;
     tag_busy[tag] = 1;
-    reads.push_back(rd);
+    held_reads.push_back(rd);
     read_log.push_back('{tag, func, start, bytes, cycle});
-    if (late_size != 0 && start >= late_base && start < late_base + late_size) hold_late(rd);
-    else plan_read(rd);
+  endfunction
+
+  // Sample read data only once the posted writes ahead of the read have landed
+  function automatic void release_reads();
+    while (held_reads.size() > 0 && held_reads[0].writes_ahead <= writes_landed) begin
+      host_read_t rd = held_reads.pop_front();
+      reads.push_back(rd);
+      if (late_size != 0 && rd.start >= late_base && rd.start < late_base + late_size)
+        hold_late(rd);
+      else plan_read(rd);
+    end
+  endfunction
+
+  // Reads of a function with completions not yet started
+  function automatic int open_reads(int func);
+    int count = 0;
+    foreach (held_reads[i]) if (held_reads[i].func == func) count++;
+    foreach (reads[i])
+      if (reads[i].func == func && read_cpls.exists(reads[i].tag) &&
+          read_cpls[reads[i].tag].size() > 0)
+        count++;
+    return count;
   endfunction
 
   // Apply one write once all its beats are here
@@ -427,6 +491,7 @@ module bsp_host_bfm
     end
     host_mem.write_bytes(start, payload);
     count_bytes(wr.func, bytes, 1);
+    write_total[wr.func] += longint'(bytes);
     note_record(wr.func, start, payload);
     note_message(wr.func, start, payload);
   endfunction
@@ -490,6 +555,7 @@ module bsp_host_bfm
     while (writes.size() > 0 && beats.size() >= writes[0].beats) begin
       host_write_t wr = writes.pop_front();
       apply_write(wr);
+      writes_landed++;
     end
   endfunction
 
@@ -528,6 +594,7 @@ module bsp_host_bfm
       int tag = reads[pick].tag;
       current = read_cpls[tag].pop_front();
       count_bytes(reads[pick].func, current.bytes, 0);
+      read_total[reads[pick].func] += longint'(current.bytes);
       if (read_cpls[tag].size() == 0) begin
         read_cpls.delete(tag);
         tag_busy.delete(tag);
@@ -596,6 +663,7 @@ module bsp_host_bfm
           tb_note($sformatf("RQ f%0d %s %h dwords %0d tag %0d", rq_hdr_func_i,
                             seen.dw0.fmt[1] ? "MWr" : "MRd", mem_hdr_addr(rq_hdr_i),
                             seen.dw0.length, seen.tag));
+        request_cycle[int'(rq_hdr_func_i)] = cycle;
         if (!header_legal(rq_hdr_i, int'(rq_hdr_func_i), start, bytes, write)) begin
           bad_tlps++;
         end else if (write) begin
@@ -604,6 +672,7 @@ module bsp_host_bfm
           wr.func = int'(rq_hdr_func_i);
           wr.beats = (int'(start[5:2]) + int'(seen.dw0.length) + 15) / 16;
           writes.push_back(wr);
+          write_headers++;
         end else begin
           accept_read(rq_hdr_i, int'(rq_hdr_func_i), start, bytes);
         end
@@ -619,6 +688,7 @@ module bsp_host_bfm
         beats.push_back(beat);
       end
       pair_writes();
+      release_reads();
       rq_hdr_ready_o <= !rng.chance(hdr_stall_pct);
       rq_data_ready_o <= !rng.chance(data_stall_pct);
     end
@@ -636,8 +706,14 @@ module bsp_host_bfm
       if (taken) begin
         current_beat++;
         if (current_beat == current.data.size()) begin
+          automatic cpl_hdr_t sent = cpl_hdr_t'(current.hdr);
           sending = 0;
           completion_cycle[current.func] = cycle;
+          if (current.func == 0 && int'(sent.tag) == watch_tag &&
+              int'(sent.byte_count) == current.bytes) begin
+            watch_done = cycle;
+            watch_tag = -1;
+          end
         end
       end
       retire_dropped();

@@ -26,6 +26,10 @@ module bsp_sideband_bfm
   // Hold an FLR request until its done, or pulse it for one cycle
   bit flr_hold = 0;
 
+  // FLR bits to raise and drop, gathered from every caller and driven together
+  func_mask_t flr_raise;
+  func_mask_t flr_drop;
+
   initial begin
     sb_vf_enable_o = 1'b0;
     sb_num_vfs_o = '0;
@@ -36,7 +40,19 @@ module bsp_sideband_bfm
     sb_msix_en_o = '0;
     sb_msix_mask_o = '0;
     sb_flr_o = '0;
+    flr_raise = '0;
+    flr_drop = '0;
   end
+
+  // Drive the FLR bits from one place, because nonblocking writes to single bits from
+  // concurrent task calls can overwrite each other in the simulator
+  /* verilator lint_off BLKSEQ */
+  always @(negedge clk_i) begin
+    sb_flr_o <= (sb_flr_o | flr_raise) & ~flr_drop;
+    flr_raise = '0;
+    flr_drop = '0;
+  end
+  /* verilator lint_on BLKSEQ */
 
   // Apply one change at the next edge
   task automatic set_vfs(input bit enable, input int count);
@@ -73,7 +89,12 @@ module bsp_sideband_bfm
 
   task automatic flr(input int func);
     @(posedge clk_i);
-    sb_flr_o[func] <= 1'b1;
+    flr_now(func);
+  endtask
+
+  // Raise the request after the edge just passed, for a caller woken by an event at that edge
+  task automatic flr_now(input int func);
+    flr_raise[func] = 1'b1;
     flr_request_log[func].push_back(cycle);
     model_flr(func);
     if (flr_hold) begin
@@ -81,7 +102,7 @@ module bsp_sideband_bfm
     end else begin
       @(posedge clk_i);
     end
-    sb_flr_o[func] <= 1'b0;
+    flr_drop[func] = 1'b1;
   endtask
 
   // Tell a fresh model what the sideband holds now

@@ -992,55 +992,45 @@ module bsp_tests;
   // FLR of several VFs together while the PF copies
   task automatic test_flr_several_vfs();
     longint unsigned data;
+    longint unsigned stop;
     int status;
     set_budget(300_000);
     init_dut();
+    flr_watch_on();
     for (int f = 0; f < 5; f++) bring_up(f, 1, 0);
     for (int f = 0; f < 5; f++) begin
       add_copy(f, 0, f % 2 == 0 ? DIR_H2D : DIR_D2H, 16384);
       ring_doorbell(f, 0);
     end
-    wait_cycles(1200);
+
+    // Reset the VFs once the H2D ones have data reads open and the D2H ones have descriptors
+    stop = cycle + 20_000;
+    while (cycle < stop && !(bsp_tb_top.u_host.open_reads(2) > 0 &&
+                             bsp_tb_top.u_host.open_reads(4) > 0 &&
+                             bsp_tb_top.u_host.last_completion(1) > 0 &&
+                             bsp_tb_top.u_host.last_completion(3) > 0))
+      wait_cycles(1);
+    tb_note($sformatf("FLR of f1 to f4, %0d and %0d reads open on f2 and f4",
+                      bsp_tb_top.u_host.open_reads(2), bsp_tb_top.u_host.open_reads(4)));
     fork
       bsp_tb_top.u_sb.flr(1);
       bsp_tb_top.u_sb.flr(2);
       bsp_tb_top.u_sb.flr(3);
       bsp_tb_top.u_sb.flr(4);
     join
-    for (int f = 1; f < 5; f++) begin
-      longint unsigned stop = cycle + 20_000;
-      while (bsp_tb_top.u_sb.flr_done_count(f) == 0 && cycle < stop) wait_cycles(8);
-      if (bsp_tb_top.u_sb.flr_done_count(f) != 1)
-        tb_error($sformatf("f%0d got %0d FLR done pulses", f, bsp_tb_top.u_sb.flr_done_count(f)));
-      else begin
-        longint unsigned done_at = bsp_tb_top.u_sb.flr_done_log[f][0];
-        longint unsigned request_at = bsp_tb_top.u_sb.flr_request_log[f][0];
-        longint unsigned last_read = bsp_tb_top.u_host.last_completion(f);
-        longint unsigned from = last_read > request_at ? last_read : request_at;
-        tb_note($sformatf("f%0d FLR done %0d cycles after the request, %0d after its last completion",
-                          f, done_at - request_at, done_at - from));
-        if (done_at > from + 600 + 64)
-          tb_error($sformatf("f%0d FLR done %0d cycles after the later of request and last completion",
-                             f, done_at - from));
-      end
-    end
+    for (int f = 1; f < 5; f++) flr_check(f);
 
     // The VFs are scrubbed and their copies are no longer expected
     for (int f = 1; f < 5; f++) begin
       reg_expect(f, 0, int'(bsp_dpi_queue_reg(0, QCtrl)), 4, 64'h30, 64'hffff_ffff,
                  $sformatf("f%0d queue control after FLR", f));
-      foreach (copies[i])
-        if (copies[i].func == f) begin
-          copies[i].recorded = 1;
-          copies[i].seen_status = 32'hfd;
-          copies[i].status = 32'hfd;
-        end
+      forget_function(f);
     end
-    foreach (irq_owed[key]) if (key / 16 != 0) irq_owed[key] = 0;
     wait_records(100_000);
     reg_read(0, 0, int'(bsp_dpi_queue_reg(0, QStatus)), 4, data, status);
     if (bsp_dpi_queue_halted(32'(data)) != 0) tb_error("PF queue halted by VF FLRs");
     check_all();
+    flr_final();
   endtask
 
   // Function invalidations held behind a dropped read fill the command queue
@@ -1391,10 +1381,13 @@ module bsp_tests;
   `BSP_TEST("test_small_copy_latency_fetch_drop", test_small_copy_latency_fetch_drop)
   `BSP_TEST("test_small_copy_latency_faulting_ring", test_small_copy_latency_faulting_ring)
   `BSP_TEST("test_fairness_weights_with_minimums", test_fairness_weights_with_minimums)
-  `BSP_TEST("test_throughput_weight_one", test_throughput_both_directions)
+  `BSP_TEST("test_throughput_weight_one", test_throughput_weight_one)
   `BSP_TEST("test_flr_during_stalled_invalidation", test_flr_during_stalled_invalidation)
   `BSP_TEST("test_quota_raise_minimum_full_buffer", test_quota_raise_minimum_full_buffer)
 
 `include "dv/tests/bsp_tests_more.sv"
+`include "dv/tests/bsp_tests_flr.sv"
+`include "dv/tests/bsp_tests_faults.sv"
+`include "dv/tests/bsp_tests_perf.sv"
 
 endmodule

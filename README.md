@@ -63,6 +63,10 @@ known-issues list below.
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
 | 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,425 and 1,403 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
+| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | misses (weight-4 functions get about 4.2 times their share) | `test_fairness_writes` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.3% D2H | `test_throughput_weight_one` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
+| FLR done with a stale table walk in flight | within 600 cycles | 612 cycles | `test_flr_stale_walk` |
 
 Synthesis (`make synth`) has not produced a full-size netlist yet. Run unit by unit from the same configuration
 and constraints, bsp_wr (64,259 cells, 4 macros) has +493 ps and bsp_regs (12,600 cells) +559 ps of setup slack at
@@ -89,22 +93,18 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 
 ## Known issues
 
-- `test_copy_crosses_4k_and_2m` fails because the test is wrong. Its D2H copies overwrite the sources of its H2D
-  copies in another queue with no fence, which the specification leaves order-free. The H2D copies alone pass.
-- The host model returns read data when the read's header is accepted, so a read can pass an earlier posted write
-  whose payload has not arrived yet. PCIe keeps that order, so tests may miss an ordering fault there.
-- The requirement that other functions keep 95% of their share during an FLR is not measured. Fairness is measured
-  for reads only, not for writes.
+- The write DRR misses its weighted shares (`test_fairness_writes`, `test_fairness_mixed`). A deficit that a record
+  charge takes below zero compares as a large unsigned value, so the function keeps being picked.
+- A table walk stale-marked by an FLR's invalidation still holds FLR done until its host read returns, 612 cycles
+  in `test_flr_stale_walk`. An FLR while other functions fill the completion buffer under AXI backpressure can
+  also exceed 600 cycles, because the drain is in order (793 cycles in `test_flr_behind_other_drain`).
+- `test_flr_share` sees a VF start an AXI access after its teardown began, `test_fault_log_fields` sees an
+  FK_GATE_DROP entry with queue 0 where the model expects the descriptor's queue, and FLR of all 63 VFs under PF
+  traffic fires an RQ handshake assertion in bsp_sched_rq (`test_flr_all_vfs_pf_traffic`). None is analysed yet.
+- With every 4 KiB copy on a new page, 64 functions reach 20.8% H2D and 8.1% D2H
+  (`test_throughput_translation_misses`). Walks reread the upper levels and nearly every page needs its own leaf walk.
 - Coverage is not collected, and formal and mutant runs are not yet part of CI.
 - The full-size design has not been synthesized or timed. Only bsp_wr and bsp_regs were timed alone (positive
   slack). bsp_cpl_tags keeps two flop arrays of 6,144 and 4,864 bits outside the RAM wrappers, which the flow refuses
-  without raising its memory limit.
-- An FLR while another function fills the completion buffer under AXI backpressure can exceed 600 cycles, because the
-  drain is in order. No test exercises it yet.
-- A table walk stale-marked by an FLR's invalidation still waits for its host read, so an FLR that starts just after
-  such a read is issued can take about one host round trip longer than 600 cycles.
-- Throughput with a translation miss on every 4 KiB copy (each copy on a new page) is not measured. The
-  throughput test warms its translations first.
-- FLR of all 63 VFs at once is not tested. The scrub clears valid bits in one cycle, and four VFs together
-  finish in 150 cycles.
+  without raising its memory limit. bsp_cpl_drain is still past 600 lines of logic.
 - A single queue keeps one descriptor fetch outstanding, so one function alone on one queue does not reach full rate.
