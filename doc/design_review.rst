@@ -25,7 +25,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The minimum bypass applies only when the deficit covers the request, and an idle function's deficit rests at one maximum request.
      - ``test_fairness_weights_with_minimums``
-     - passes for reads and writes (``test_fairness_writes``, 2.01%); a mixed load fails, known issue
+     - reads pass; writes fail (``test_fairness_writes``), known issue
    * - R3
      - A record translated before an invalidation waited for the RQ header channel. The barrier did not ask bsp_queue, completed, and the record then wrote a page the host had already reused. A translated fetch waiting for a tag failed the same way.
      - high

@@ -63,7 +63,7 @@ known-issues list below.
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
 | 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,425 and 1,403 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
-| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | within 2.01% in all 65 windows | `test_fairness_writes` |
+| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | misses (weight-4 functions get about 4.2 times their share) | `test_fairness_writes` |
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.3% D2H | `test_throughput_weight_one` |
 | Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
 | FLR done with a stale table walk in flight | within 600 cycles | 612 cycles | `test_flr_stale_walk` |
@@ -93,9 +93,8 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 
 ## Known issues
 
-- With reads and writes running together (`test_fairness_mixed`), some functions' D2H contexts go without
-  descriptors for whole intervals, so their write shares miss by up to 3.4 times. The descriptor supply for D2H is the
-  suspect, not the DRR.
+- The write DRR misses its weighted shares (`test_fairness_writes`, `test_fairness_mixed`). A deficit that a record
+  charge takes below zero compares as a large unsigned value, so the function keeps being picked.
 - A table walk stale-marked by an FLR's invalidation still holds FLR done until its host read returns, 612 cycles
   in `test_flr_stale_walk`. An FLR while other functions fill the completion buffer under AXI backpressure can
   also exceed 600 cycles, because the drain is in order (793 cycles in `test_flr_behind_other_drain`).
