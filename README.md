@@ -95,6 +95,9 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 
 - The write DRR misses its weighted shares (`test_fairness_writes`, `test_fairness_mixed`). A deficit that a record
   charge takes below zero compares as a large unsigned value, so the function keeps being picked.
+  Giving each deficit a signed element type fixes it (2.01% in `test_fairness_writes`), but the changed schedule
+  makes seed 2 of `test_backpressure_random` fire the WCountMatchesLen assertion in bsp_cpl_drain, so the drain has a
+  latent fault that the current schedule does not reach. The fix waits for that fault to be found.
 - A table walk stale-marked by an FLR's invalidation still holds FLR done until its host read returns, 612 cycles
   in `test_flr_stale_walk`. An FLR while other functions fill the completion buffer under AXI backpressure can
   also exceed 600 cycles, because the drain is in order (793 cycles in `test_flr_behind_other_drain`).
