@@ -43,8 +43,13 @@ ${BSP_ROOT}/rtl/cpl/bsp_cpl_pool.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_tags.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_rx.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_bank.sv
+${BSP_ROOT}/rtl/cpl/bsp_cpl_lines.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_buffer.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_sweep.sv
+${BSP_ROOT}/rtl/cpl/bsp_cpl_ready.sv
+${BSP_ROOT}/rtl/cpl/bsp_cpl_move.sv
+${BSP_ROOT}/rtl/cpl/bsp_cpl_retire.sv
+${BSP_ROOT}/rtl/cpl/bsp_cpl_purge.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl_drain.sv
 ${BSP_ROOT}/rtl/cpl/bsp_cpl.sv
 ${BSP_ROOT}/rtl/wr/bsp_wr.sv

@@ -19,27 +19,14 @@ module bsp_cpl_buffer_props
     input line_t free_line_i,
     input logic [$clog2(LinesPerBank+1)-1:0] pool_free[NumBank],
 
-    // Free list contents per bank
-    input logic [$clog2(LinesPerBank+1)-1:0] fresh0,
-    input logic [BankLineW-1:0]               list0[LinesPerBank],
-    input logic [$clog2(LinesPerBank)-1:0]    read0,
-    input logic [$clog2(LinesPerBank)-1:0]    write0,
-    input logic [$clog2(LinesPerBank+1)-1:0] count0,
-    input logic [$clog2(LinesPerBank+1)-1:0] fresh1,
-    input logic [BankLineW-1:0]               list1[LinesPerBank],
-    input logic [$clog2(LinesPerBank)-1:0]    read1,
-    input logic [$clog2(LinesPerBank)-1:0]    write1,
-    input logic [$clog2(LinesPerBank+1)-1:0] count1,
-    input logic [$clog2(LinesPerBank+1)-1:0] fresh2,
-    input logic [BankLineW-1:0]               list2[LinesPerBank],
-    input logic [$clog2(LinesPerBank)-1:0]    read2,
-    input logic [$clog2(LinesPerBank)-1:0]    write2,
-    input logic [$clog2(LinesPerBank+1)-1:0] count2,
-    input logic [$clog2(LinesPerBank+1)-1:0] fresh3,
-    input logic [BankLineW-1:0]               list3[LinesPerBank],
-    input logic [$clog2(LinesPerBank)-1:0]    read3,
-    input logic [$clog2(LinesPerBank)-1:0]    write3,
-    input logic [$clog2(LinesPerBank+1)-1:0] count3
+    input logic  [LinesPerTag-1:0] group_free_i,
+    input line_t [LinesPerTag-1:0] group_free_line_i,
+
+    // Free-line maps per bank
+    input logic [LinesPerBank-1:0] map0,
+    input logic [LinesPerBank-1:0] map1,
+    input logic [LinesPerBank-1:0] map2,
+    input logic [LinesPerBank-1:0] map3
 );
 
   localparam int unsigned TotalW = $clog2(NumLine + 1) + 1;
@@ -73,6 +60,17 @@ module bsp_cpl_buffer_props
         assume (owned_q[free_line_i]);
         assume (!(alloc_req_i && alloc_reuse_i && reuse_line == free_line_i));
       end
+      // A group is any set of held lines. Its returns fill the low ports in increasing line
+      // order, which covers every set and keeps the solver from trying each order.
+      assume ((group_free_i & (group_free_i + 1'b1)) == '0);
+      for (int unsigned i = 0; i < LinesPerTag; i++) begin
+        if (group_free_i[i]) begin
+          assume (owned_q[group_free_line_i[i]]);
+          assume (!(alloc_req_i && alloc_reuse_i && reuse_line == group_free_line_i[i]));
+          assume (!(free_i && free_line_i == group_free_line_i[i]));
+          if (i > 0) assume (group_free_line_i[i] > group_free_line_i[i-1]);
+        end
+      end
     end
   end
 
@@ -82,6 +80,9 @@ module bsp_cpl_buffer_props
       owned_q <= '0;
     end else begin
       if (free_i) owned_q[free_line_i] <= 1'b0;
+      for (int unsigned i = 0; i < LinesPerTag; i++) begin
+        if (group_free_i[i]) owned_q[group_free_line_i[i]] <= 1'b0;
+      end
       if (new_fire) owned_q[alloc_line] <= 1'b1;
     end
   end
@@ -93,61 +94,30 @@ module bsp_cpl_buffer_props
     for (int unsigned b = 0; b < NumBank; b++) pool_total += TotalW'(pool_free[b]);
   end
 
-  // Count each line once, owned or in its bank's free list
-  localparam int unsigned PoolCountW = $clog2(LinesPerBank + 1);
-  localparam int unsigned PointerW = $clog2(LinesPerBank);
-  logic [NumBank-1:0][PoolCountW-1:0] fresh, count;
-  logic [NumBank-1:0][PointerW-1:0] read, write;
-  logic [NumBank-1:0][LinesPerBank-1:0][BankLineW-1:0] list;
-  logic [NumLine-1:0][5:0] listed;
+  // Count each line once, owned or free in its bank's map
+  logic [NumBank-1:0][LinesPerBank-1:0] map;
 
-  assign fresh = {fresh3, fresh2, fresh1, fresh0};
-  assign count = {count3, count2, count1, count0};
-  assign read  = {read3, read2, read1, read0};
-  assign write = {write3, write2, write1, write0};
-
-  always_comb begin
-    for (int unsigned i = 0; i < LinesPerBank; i++) begin
-      list[0][i] = list0[i];
-      list[1][i] = list1[i];
-      list[2][i] = list2[i];
-      list[3][i] = list3[i];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBank; b++) begin
-      for (int unsigned l = 0; l < LinesPerBank; l++) begin
-        listed[b*LinesPerBank+l] = 6'(l >= 32'(fresh[b]));
-        for (int unsigned i = 0; i < LinesPerBank; i++) begin
-          if (32'(i) < 32'(count[b])
-              && list[b][(32'(read[b]) + i) % LinesPerBank] == BankLineW'(l)) begin
-            listed[b*LinesPerBank+l] += 6'd1;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NumBank; b++) begin : g_bank_check
-    always @(posedge clk_i) begin
-      if (started_q && rst_ni) begin
-        LineListRange : assert (32'(count[b]) <= LinesPerBank && 32'(fresh[b]) <= LinesPerBank);
-        LineListPointers :
-        assert (32'(write[b]) == (32'(read[b]) + 32'(count[b])) % LinesPerBank);
-      end
-    end
-  end
+  assign map = {map3, map2, map1, map0};
 
   for (genvar l = 0; l < NumLine; l++) begin : g_line
     always @(posedge clk_i) begin
       if (started_q && rst_ni) begin
-        LineListedOnce : assert (32'(listed[l]) + 32'(owned_q[l]) == 1);
+        LineListedOnce :
+        assert (32'(map[l/LinesPerBank][l%LinesPerBank]) + 32'(owned_q[l]) == 1);
       end
     end
   end
 
   // Check the pool
+  for (genvar i = 0; i < LinesPerTag; i++) begin : g_group_check
+    always @(posedge clk_i) begin
+      if (started_q && rst_ni) begin
+        LineGroupAllocNotFreed :
+        assert (!(new_fire && group_free_i[i] && group_free_line_i[i] == alloc_line));
+      end
+    end
+  end
+
   always @(posedge clk_i) begin
     if (started_q && rst_ni) begin
       LineAllocFree : assert (!new_fire || !owned_q[alloc_line]);
@@ -162,6 +132,7 @@ module bsp_cpl_buffer_props
     if (started_q && rst_ni) begin
       LineCoverHeld : cover (owned_count >= TotalW'(6));
       LineCoverReuse : cover (reuse_fire);
+      LineCoverGroupFree : cover ($countones(group_free_i) >= 2);
     end
   end
 
@@ -177,28 +148,14 @@ bind bsp_cpl_buffer bsp_cpl_buffer_props u_props (
     .reuse_fire,
     .alloc_line,
     .write_line,
-    .reuse_line  (last_line_q[alloc_tag_i]),
+    .reuse_line  (last_line_q[data_index(alloc_tag_i)]),
     .free_i,
     .free_line_i,
     .pool_free,
-    .fresh0     (g_bank[0].u_pool.fresh_q),
-    .list0      (g_bank[0].u_pool.u_returned.mem_q),
-    .read0      (g_bank[0].u_pool.u_returned.rd_ptr_q),
-    .write0     (g_bank[0].u_pool.u_returned.wr_ptr_q),
-    .count0     (g_bank[0].u_pool.u_returned.count_q),
-    .fresh1     (g_bank[1].u_pool.fresh_q),
-    .list1      (g_bank[1].u_pool.u_returned.mem_q),
-    .read1      (g_bank[1].u_pool.u_returned.rd_ptr_q),
-    .write1     (g_bank[1].u_pool.u_returned.wr_ptr_q),
-    .count1     (g_bank[1].u_pool.u_returned.count_q),
-    .fresh2     (g_bank[2].u_pool.fresh_q),
-    .list2      (g_bank[2].u_pool.u_returned.mem_q),
-    .read2      (g_bank[2].u_pool.u_returned.rd_ptr_q),
-    .write2     (g_bank[2].u_pool.u_returned.wr_ptr_q),
-    .count2     (g_bank[2].u_pool.u_returned.count_q),
-    .fresh3     (g_bank[3].u_pool.fresh_q),
-    .list3      (g_bank[3].u_pool.u_returned.mem_q),
-    .read3      (g_bank[3].u_pool.u_returned.rd_ptr_q),
-    .write3     (g_bank[3].u_pool.u_returned.wr_ptr_q),
-    .count3     (g_bank[3].u_pool.u_returned.count_q)
+    .group_free_i,
+    .group_free_line_i,
+    .map0       (g_bank[0].u_lines.free_q),
+    .map1       (g_bank[1].u_lines.free_q),
+    .map2       (g_bank[2].u_lines.free_q),
+    .map3       (g_bank[3].u_lines.free_q)
 );

@@ -15,6 +15,8 @@ module bsp_cpl_buffer_sva
     input line_t write_line,
     input logic  free_i,
     input line_t free_line_i,
+    input logic  [LinesPerTag-1:0] group_free_i,
+    input line_t [LinesPerTag-1:0] group_free_line_i,
     input logic [$clog2(LinesPerBank+1)-1:0] pool_free[NumBank]
 );
 
@@ -29,6 +31,9 @@ module bsp_cpl_buffer_sva
       owned_q <= '0;
     end else begin
       if (free_i) owned_q[free_line_i] <= 1'b0;
+      for (int unsigned i = 0; i < LinesPerTag; i++) begin
+        if (group_free_i[i]) owned_q[group_free_line_i[i]] <= 1'b0;
+      end
       if (new_fire) owned_q[alloc_line] <= 1'b1;
     end
   end
@@ -43,6 +48,10 @@ module bsp_cpl_buffer_sva
   // Check the pool
   `BSP_ASSERT(LineAllocFree, new_fire |-> !owned_q[alloc_line])
   `BSP_ASSERT(LineAllocNotFreed, new_fire && free_i |-> free_line_i != alloc_line)
+  for (genvar i = 0; i < LinesPerTag; i++) begin : g_group
+    `BSP_ASSERT(LineGroupAllocNotFreed,
+                new_fire && group_free_i[i] |-> group_free_line_i[i] != alloc_line)
+  end
   `BSP_ASSERT(LineReuseHeld, reuse_fire |-> owned_q[write_line])
   `BSP_ASSERT(LineCount, 32'(owned_count) + 32'(pool_total) == NumLine)
   `BSP_ASSERT(LineCountLimit, 32'(owned_count) <= NumLine)
@@ -58,5 +67,7 @@ bind bsp_cpl_buffer bsp_cpl_buffer_sva u_sva (
     .write_line,
     .free_i,
     .free_line_i,
+    .group_free_i,
+    .group_free_line_i,
     .pool_free
 );

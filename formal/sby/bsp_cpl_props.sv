@@ -57,7 +57,9 @@ module bsp_cpl_props
     input logic               line_new,
     input line_t              line_alloc,
     input logic               line_free,
-    input line_t              line_freed
+    input line_t              line_freed,
+    input logic  [LinesPerTag-1:0] line_group_free,
+    input line_t [LinesPerTag-1:0] line_group_freed
 );
 
   localparam int unsigned ReadCountW = TagCountW;
@@ -210,6 +212,9 @@ module bsp_cpl_props
       end
 
       if (line_free) line_owned_q[line_freed] <= 1'b0;
+      for (int unsigned i = 0; i < LinesPerTag; i++) begin
+        if (line_group_free[i]) line_owned_q[line_group_freed[i]] <= 1'b0;
+      end
       if (line_new) line_owned_q[line_alloc] <= 1'b1;
     end
   end
@@ -226,6 +231,15 @@ module bsp_cpl_props
       CplDataDone : assert (!h2d_done_valid_o || reads_open_q[h2d_done_o.slot] != '0);
       CplLineAllocFree : assert (!line_new || !line_owned_q[line_alloc]);
       CplLineFreeOwned : assert (!line_free || line_owned_q[line_freed]);
+    end
+  end
+
+  for (genvar i = 0; i < LinesPerTag; i++) begin : g_group
+    always @(posedge clk_i) begin
+      if (started_q && rst_ni) begin
+        CplLineGroupFreeOwned :
+        assert (!line_group_free[i] || line_owned_q[line_group_freed[i]]);
+      end
     end
   end
 
@@ -299,5 +313,7 @@ bind bsp_cpl bsp_cpl_props u_props (
     .line_new        (u_buffer.new_fire),
     .line_alloc      (u_buffer.alloc_line),
     .line_free       (line_free),
-    .line_freed      (free_line)
+    .line_freed      (free_line),
+    .line_group_free (group_free),
+    .line_group_freed(group_free_line)
 );

@@ -56,7 +56,9 @@ module bsp_cpl_sva
     input logic               line_new,
     input line_t              line_alloc,
     input logic               line_free,
-    input line_t              line_freed
+    input line_t              line_freed,
+    input logic  [LinesPerTag-1:0] line_group_free,
+    input line_t [LinesPerTag-1:0] line_group_freed
 );
 
   localparam int unsigned ReadCountW = TagCountW;
@@ -124,6 +126,9 @@ module bsp_cpl_sva
       end
 
       if (line_free) line_owned_q[line_freed] <= 1'b0;
+      for (int unsigned i = 0; i < LinesPerTag; i++) begin
+        if (line_group_free[i]) line_owned_q[line_group_freed[i]] <= 1'b0;
+      end
       if (line_new) line_owned_q[line_alloc] <= 1'b1;
     end
   end
@@ -138,6 +143,10 @@ module bsp_cpl_sva
   `BSP_ASSERT(CplDataDone, h2d_done_valid_o |-> reads_open_q[h2d_done_o.slot] != '0)
   `BSP_ASSERT(CplLineAllocFree, line_new |-> !line_owned_q[line_alloc])
   `BSP_ASSERT(CplLineFreeOwned, line_free |-> line_owned_q[line_freed])
+
+  for (genvar i = 0; i < LinesPerTag; i++) begin : g_group
+    `BSP_ASSERT(CplLineGroupFreeOwned, line_group_free[i] |-> line_owned_q[line_group_freed[i]])
+  end
 
   for (genvar t = 0; t < NumTag; t++) begin : g_tag
     `BSP_ASSERT(CplBusyOwned, tag_busy[t] == owned_q[t])
@@ -171,5 +180,7 @@ bind bsp_cpl bsp_cpl_sva u_sva (
     .line_new        (u_buffer.new_fire),
     .line_alloc      (u_buffer.alloc_line),
     .line_free       (line_free),
-    .line_freed      (free_line)
+    .line_freed      (free_line),
+    .line_group_free (group_free),
+    .line_group_freed(group_free_line)
 );

@@ -29,8 +29,8 @@ module bsp_cpl_tags_props
     input job_end_t     drain_end_i,
 
     // Table and free lists
-    input tag_flags_t                        flags[NumTag],
-    input tag_fixed_t                        fixed[NumTag],
+    input tag_flags_t [NumTag-1:0]           flags,
+    input tag_fixed_t [NumTag-1:0]           fixed,
     input logic                              fetch_push,
     input tag_t                              fetch_push_tag,
     input logic                              data_push,

@@ -35,7 +35,7 @@ module bsp_cpl_tags_sva
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Table and free lists
-    input tag_flags_t                        flags[NumTag],
+    input tag_flags_t [NumTag-1:0]           flags,
     input logic                              fetch_push,
     input tag_t                              fetch_push_tag,
     input logic                              data_push,

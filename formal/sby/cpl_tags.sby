@@ -1,16 +1,21 @@
 [tasks]
 bmc
 cover
+ci
 
 [options]
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 30
+ci: mode bmc
+ci: depth 18
+ci: timeout 900
 
 [engines]
 bmc: smtbmc yices
 cover: smtbmc yices
+ci: smtbmc bitwuzla
 
 [script]
 read_slang -DBSP_SMALL -DSYNTHESIS -I . bsp_pkg.sv bsp_fifo.sv bsp_cpl_pkg.sv bsp_cpl_pool.sv bsp_cpl_tags.sv bsp_cpl_tags_props.sv --top bsp_cpl_tags

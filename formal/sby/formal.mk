@@ -1,28 +1,59 @@
 # Formal proofs
 
-BSP_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+FORMAL_MK := $(lastword $(MAKEFILE_LIST))
+BSP_ROOT ?= $(abspath $(dir $(FORMAL_MK))/../..)
 FORMAL_DIR := $(BSP_ROOT)/formal/sby
 FORMAL_OUT ?= $(BSP_ROOT)/build/formal
+FORMAL_CI ?=
 
-# Proof file and task, in the order they run
+# Proof file and task, longest first
+ifeq ($(FORMAL_CI),1)
+FORMAL_RUNS := cpl_tags:ci cpl_lines:ci xlat_barrier:prove cpl_lines:cover cpl_tags:cover \
+  xlat_barrier:cover
+FORMAL_JOBS ?= 2
+else
 FORMAL_RUNS := xlat_barrier:prove xlat_barrier:cover xlat_walk:bmc xlat_walk:cover \
   cpl_tags:bmc cpl_tags:cover cpl_lines:bmc cpl_lines:cover cpl_unit:bmc cpl_unit:cover
+FORMAL_JOBS ?= 1
+endif
 
-.PHONY: formal
+FORMAL_RESULTS := $(foreach run,$(FORMAL_RUNS),$(FORMAL_OUT)/$(subst :,.,$(run)).result)
+
+.PHONY: formal formal-runs
 
 # A run that fails, times out or errors counts as failed
 formal:
 	@mkdir -p $(FORMAL_OUT)
-	@passed=0; failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  proof=$${run%%:*}; task=$${run##*:}; \
-	  echo "formal: $$proof $$task running"; \
-	  if (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_OUT)/$${proof}_$$task \
-	      $$proof.sby $$task > $(FORMAL_OUT)/$${proof}_$$task.log 2>&1); then \
-	    echo "PASS $$proof $$task"; passed=$$((passed + 1)); \
-	  else \
-	    echo "FAIL $$proof $$task (see $(FORMAL_OUT)/$${proof}_$$task.log)"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@rm -f $(FORMAL_RESULTS)
+	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time"
+	@start=$$(date +%s); \
+	$(MAKE) -s --no-print-directory -f $(FORMAL_MK) -j$(FORMAL_JOBS) -k formal-runs \
+	  BSP_ROOT=$(BSP_ROOT) FORMAL_OUT=$(FORMAL_OUT) FORMAL_CI=$(FORMAL_CI); \
+	passed=$$(cat $(FORMAL_RESULTS) 2>/dev/null | grep -c '^PASS'); \
+	total=$(words $(FORMAL_RUNS)); \
+	echo "formal: finished in $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$((total - passed)) failed"; \
+	test $$passed -eq $$total
+
+formal-runs: $(FORMAL_RESULTS)
+
+# Print the bound of each run from the task's own options
+$(FORMAL_OUT)/%.result:
+	@proof=$(basename $*); task=$(subst .,,$(suffix $*)); \
+	config=$$(cd $(FORMAL_DIR) && sby --dumpcfg $$proof.sby $$task); \
+	mode=$$(echo "$$config" | awk '$$1 == "mode" { print $$2 }'); \
+	depth=$$(echo "$$config" | awk '$$1 == "depth" { print $$2 }'); \
+	case $$mode in \
+	  prove) bound="unbounded proof" ;; \
+	  cover) bound="cover to depth $${depth:-20}" ;; \
+	  *) bound="$$mode to depth $${depth:-20}" ;; \
+	esac; \
+	echo "formal: $$proof $$task running, $$bound"; \
+	start=$$(date +%s); \
+	if (cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $(FORMAL_OUT)/$${proof}_$$task \
+	    $$proof.sby $$task > $(FORMAL_OUT)/$${proof}_$$task.log 2>&1); then \
+	  result="PASS $$proof $$task, $$bound, $$(( $$(date +%s) - start )) s"; \
+	else \
+	  result="FAIL $$proof $$task, $$bound, $$(( $$(date +%s) - start )) s (see $(FORMAL_OUT)/$${proof}_$$task.log)"; \
+	fi; \
+	echo "$$result" | tee $@

@@ -117,11 +117,16 @@ module bsp_cpl
   tag_t list_tag;
   logic [LineIndexW-1:0] list_index;
   line_t list_line;
+  logic group_read;
+  tag_t group_tag;
+  line_t [LinesPerTag-1:0] group_line;
   logic read_req, read_grant;
   line_t read_line;
   data_t read_data;
   logic line_free;
   line_t free_line;
+  logic [LinesPerTag-1:0] group_free;
+  line_t [LinesPerTag-1:0] group_free_line;
   logic drain_end_valid;
   job_end_t drain_end;
   logic done_valid;
@@ -217,13 +222,13 @@ module bsp_cpl
       .drain_end_i      (drain_end)
   );
 
-  logic rx_fault_valid;
+  logic   rx_fault_valid;
   fault_t rx_fault;
 
   bsp_cpl_rx u_rx (
       .clk_i,
       .rst_ni,
-      .init_done_i    (init_done_q),
+      .init_done_i      (init_done_q),
       .func_teardown_i,
       .rc_valid_i,
       .rc_ready_o,
@@ -233,37 +238,37 @@ module bsp_cpl
       .rc_func_i,
       .rc_dw_en_i,
       .rc_data_i,
-      .tag_read_o     (rx_tag_read),
-      .tag_state_i    (rx_state),
-      .tag_write_o    (rx_write),
-      .tag_write_tag_o(rx_write_tag),
-      .tag_flags_o    (rx_flags),
-      .tag_count_o    (rx_count),
-      .tag_done_o     (rx_done),
-      .tag_done_tag_o (rx_done_tag),
-      .fetch_free_o   (rx_fetch_free),
-      .line_req_o     (line_req),
-      .line_reuse_o   (line_reuse),
-      .line_tag_o     (line_tag),
-      .line_index_o   (line_index),
-      .line_dw_en_o   (line_dw_en),
-      .line_data_o    (line_data),
-      .line_grant_i   (line_grant),
-      .ready_push_o   (rx_ready_push),
-      .ready_entry_o  (rx_ready_entry),
-      .end_valid_o    (rx_end_valid),
-      .end_o          (rx_end),
-      .hazard_valid_o (hazard_valid),
-      .hazard_tag_o   (hazard_tag),
-      .event_busy_o   (rx_event_busy),
-      .sweep_valid_i  (sweep_valid),
-      .sweep_i        (sweep_event),
+      .tag_read_o       (rx_tag_read),
+      .tag_state_i      (rx_state),
+      .tag_write_o      (rx_write),
+      .tag_write_tag_o  (rx_write_tag),
+      .tag_flags_o      (rx_flags),
+      .tag_count_o      (rx_count),
+      .tag_done_o       (rx_done),
+      .tag_done_tag_o   (rx_done_tag),
+      .fetch_free_o     (rx_fetch_free),
+      .line_req_o       (line_req),
+      .line_reuse_o     (line_reuse),
+      .line_tag_o       (line_tag),
+      .line_index_o     (line_index),
+      .line_dw_en_o     (line_dw_en),
+      .line_data_o      (line_data),
+      .line_grant_i     (line_grant),
+      .ready_push_o     (rx_ready_push),
+      .ready_entry_o    (rx_ready_entry),
+      .end_valid_o      (rx_end_valid),
+      .end_o            (rx_end),
+      .hazard_valid_o   (hazard_valid),
+      .hazard_tag_o     (hazard_tag),
+      .event_busy_o     (rx_event_busy),
+      .sweep_valid_i    (sweep_valid),
+      .sweep_i          (sweep_event),
       .walk_cpl_valid_o,
       .walk_cpl_o,
       .fetch_cpl_valid_o(rx_fetch_cpl_valid),
       .fetch_cpl_o      (rx_fetch_cpl),
-      .fault_valid_o  (rx_fault_valid),
-      .fault_o        (rx_fault)
+      .fault_valid_o    (rx_fault_valid),
+      .fault_o          (rx_fault)
   );
 
   // Replace the tag by the read's host address in completion faults
@@ -287,10 +292,10 @@ module bsp_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_lookup_q <= 1'b0;
-      fault_held_q <= '0;
+      fault_held_q   <= '0;
     end else begin
       fault_lookup_q <= rx_fault_valid;
-      fault_held_q <= rx_fault;
+      fault_held_q   <= rx_fault;
     end
   end
 
@@ -320,23 +325,28 @@ module bsp_cpl
   bsp_cpl_buffer u_buffer (
       .clk_i,
       .rst_ni,
-      .alloc_req_i  (line_req),
-      .alloc_reuse_i(line_reuse),
-      .alloc_tag_i  (line_tag),
-      .alloc_index_i(line_index),
-      .alloc_dw_en_i(line_dw_en),
-      .alloc_data_i (line_data),
-      .alloc_grant_o(line_grant),
-      .list_read_i  (list_read),
-      .list_tag_i   (list_tag),
-      .list_index_i (list_index),
-      .list_line_o  (list_line),
-      .read_req_i   (read_req),
-      .read_line_i  (read_line),
-      .read_grant_o (read_grant),
-      .read_data_o  (read_data),
-      .free_i       (line_free),
-      .free_line_i  (free_line)
+      .alloc_req_i      (line_req),
+      .alloc_reuse_i    (line_reuse),
+      .alloc_tag_i      (line_tag),
+      .alloc_index_i    (line_index),
+      .alloc_dw_en_i    (line_dw_en),
+      .alloc_data_i     (line_data),
+      .alloc_grant_o    (line_grant),
+      .list_read_i      (list_read),
+      .list_tag_i       (list_tag),
+      .list_index_i     (list_index),
+      .list_line_o      (list_line),
+      .group_read_i     (group_read),
+      .group_tag_i      (group_tag),
+      .group_line_o     (group_line),
+      .read_req_i       (read_req),
+      .read_line_i      (read_line),
+      .read_grant_o     (read_grant),
+      .read_data_o      (read_data),
+      .free_i           (line_free),
+      .free_line_i      (free_line),
+      .group_free_i     (group_free),
+      .group_free_line_i(group_free_line)
   );
 
   // Queue timed-out data tags so the drain frees their lines
@@ -344,6 +354,7 @@ module bsp_cpl
                       || (sweep_valid && sweep_event.timeout && sweep_event.fixed.tclass == TC_DATA);
   assign ready_entry = rx_ready_push ? rx_ready_entry : '{
           tag: sweep_event.tag,
+          func: sweep_event.fixed.func,
           kind: END_TIMEOUT,
           nlines: sweep_event.nlines
       };
@@ -353,22 +364,27 @@ module bsp_cpl
       .rst_ni,
       .func_teardown_i,
       .aperture_i,
-      .issue_valid_i(issue_take),
-      .issue_i      (rd_issue_i),
-      .ready_push_i (ready_push),
-      .ready_entry_i(ready_entry),
-      .list_read_o  (list_read),
-      .list_tag_o   (list_tag),
-      .list_index_o (list_index),
-      .list_line_i  (list_line),
-      .read_req_o   (read_req),
-      .read_line_o  (read_line),
-      .read_grant_i (read_grant),
-      .read_data_i  (read_data),
-      .free_o       (line_free),
-      .free_line_o  (free_line),
-      .end_valid_o  (drain_end_valid),
-      .end_o        (drain_end),
+      .issue_valid_i    (issue_take),
+      .issue_i          (rd_issue_i),
+      .ready_push_i     (ready_push),
+      .ready_entry_i    (ready_entry),
+      .list_read_o      (list_read),
+      .list_tag_o       (list_tag),
+      .list_index_o     (list_index),
+      .list_line_i      (list_line),
+      .group_read_o     (group_read),
+      .group_tag_o      (group_tag),
+      .group_line_i     (group_line),
+      .read_req_o       (read_req),
+      .read_line_o      (read_line),
+      .read_grant_i     (read_grant),
+      .read_data_i      (read_data),
+      .free_o           (line_free),
+      .free_line_o      (free_line),
+      .group_free_o     (group_free),
+      .group_free_line_o(group_free_line),
+      .end_valid_o      (drain_end_valid),
+      .end_o            (drain_end),
       .axi_awvalid_o,
       .axi_awready_i,
       .axi_awid_o,
@@ -385,11 +401,11 @@ module bsp_cpl
       .axi_bready_o,
       .axi_bid_i,
       .axi_bresp_i,
-      .done_valid_o (done_valid),
-      .done_o       (h2d_done_o),
-      .done_func_o  (done_func),
-      .fault_valid_o(fault_valid_o[1]),
-      .fault_o      (fault_o[1])
+      .done_valid_o     (done_valid),
+      .done_o           (h2d_done_o),
+      .done_func_o      (done_func),
+      .fault_valid_o    (fault_valid_o[1]),
+      .fault_o          (fault_o[1])
   );
 
   assign h2d_done_valid_o = done_valid;
@@ -417,12 +433,16 @@ module bsp_cpl
       };
   assign release_o[1] = '{func: sweep_release_func_q, tag: 1'b1, lines: '0};
 
-  // Count holdings per function and epoch
-  logic sweep_timeout;
-  logic [TagCountW-1:0] epoch_count_q[NumFunc][2];
-  logic [TagCountW-1:0] busy_count_q[NumFunc];
+  // Count holdings per function and epoch. A table read belongs to no function, because once an
+  // invalidation marks its walk stale the result is discarded and teardown must not wait for it.
+  logic sweep_timeout, issue_counted, end_counted, timeout_counted;
+  logic [TagCountW-1:0] epoch_count_q[NumFunc] [2];
+  logic [TagCountW-1:0] busy_count_q [NumFunc];
 
   assign sweep_timeout = sweep_valid && sweep_event.timeout;
+  assign issue_counted = issue_take && rd_issue_i.tclass != TC_WALK;
+  assign end_counted = rx_end_valid && rx_end.tclass != TC_WALK;
+  assign timeout_counted = sweep_timeout && sweep_event.fixed.tclass != TC_WALK;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,16 +455,16 @@ module bsp_cpl
       for (int f = 0; f < NumFunc; f++) begin
         for (int e = 0; e < 2; e++) begin
           epoch_count_q[f][e] <= epoch_count_q[f][e]
-              + TagCountW'(issue_take && rd_issue_i.func == func_t'(f)
+              + TagCountW'(issue_counted && rd_issue_i.func == func_t'(f)
                            && rd_issue_i.epoch == 1'(e))
-              - TagCountW'(rx_end_valid && rx_end.func == func_t'(f) && rx_end.epoch == 1'(e))
-              - TagCountW'(sweep_timeout && sweep_event.fixed.func == func_t'(f)
+              - TagCountW'(end_counted && rx_end.func == func_t'(f) && rx_end.epoch == 1'(e))
+              - TagCountW'(timeout_counted && sweep_event.fixed.func == func_t'(f)
                            && sweep_event.fixed.epoch == 1'(e));
         end
         busy_count_q[f] <= busy_count_q[f]
-            + TagCountW'(issue_take && rd_issue_i.func == func_t'(f))
-            - TagCountW'(rx_end_valid && rx_end.tclass != TC_DATA && rx_end.func == func_t'(f))
-            - TagCountW'(sweep_timeout && sweep_event.fixed.tclass != TC_DATA
+            + TagCountW'(issue_counted && rd_issue_i.func == func_t'(f))
+            - TagCountW'(end_counted && rx_end.tclass == TC_FETCH && rx_end.func == func_t'(f))
+            - TagCountW'(timeout_counted && sweep_event.fixed.tclass == TC_FETCH
                          && sweep_event.fixed.func == func_t'(f))
             - TagCountW'(done_valid && done_func == func_t'(f));
       end
@@ -475,7 +495,7 @@ module bsp_cpl
   `BSP_ASSERT(
       ReadyOnePush,
       !(rx_ready_push && sweep_valid && sweep_event.timeout && sweep_event.fixed.tclass == TC_DATA))
-  `BSP_ASSERT(EndCountNoUnderflow, rx_end_valid |-> epoch_count_q[rx_end.func][rx_end.epoch] != '0)
+  `BSP_ASSERT(EndCountNoUnderflow, end_counted |-> epoch_count_q[rx_end.func][rx_end.epoch] != '0)
   `BSP_ASSERT(DoneCountNoUnderflow, done_valid |-> busy_count_q[done_func] != '0)
   `BSP_ASSERT_KNOWN(RegAckKnown, reg_ack_o)
   `BSP_ASSERT_KNOWN(ReleaseKnown, release_valid_o)
@@ -484,7 +504,8 @@ module bsp_cpl
   `BSP_ASSERT(IssueClassRange, rd_issue_valid_i |-> rd_issue_i.tclass != 2'd3)
   `BSP_ASSERT(NoIssueBeforeInit, rd_issue_valid_i |-> init_done_q)
   `BSP_ASSERT(DroppedNeverLost, rd_issue_valid_i && rd_issue_i.dropped |-> dropped_ready)
-  `BSP_ASSERT(DroppedOnlyFetch, rd_issue_valid_i && rd_issue_i.dropped |-> rd_issue_i.tclass == TC_FETCH)
+  `BSP_ASSERT(DroppedOnlyFetch,
+              rd_issue_valid_i && rd_issue_i.dropped |-> rd_issue_i.tclass == TC_FETCH)
   `BSP_ASSERT(RcOnlyAfterInit, rc_valid_i && rc_ready_o |-> init_done_q)
 `endif
 

@@ -18,21 +18,26 @@ module bsp_cpl_drain
     input rd_issue_t issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Ready queue
+    // Finished data reads
     input logic         ready_push_i,
     input ready_entry_t ready_entry_i,
 
     // Line buffer
-    output logic                   list_read_o,
-    output tag_t                   list_tag_o,
-    output logic  [LineIndexW-1:0] list_index_o,
-    input  line_t                  list_line_i,
-    output logic                   read_req_o,
-    output line_t                  read_line_o,
-    input  logic                   read_grant_i,
-    input  data_t                  read_data_i,
-    output logic                   free_o,
-    output line_t                  free_line_o,
+    output logic                    list_read_o,
+    output tag_t                    list_tag_o,
+    output logic  [ LineIndexW-1:0] list_index_o,
+    input  line_t                   list_line_i,
+    output logic                    group_read_o,
+    output tag_t                    group_tag_o,
+    input  line_t [LinesPerTag-1:0] group_line_i,
+    output logic                    read_req_o,
+    output line_t                   read_line_o,
+    input  logic                    read_grant_i,
+    input  data_t                   read_data_i,
+    output logic                    free_o,
+    output line_t                   free_line_o,
+    output logic  [LinesPerTag-1:0] group_free_o,
+    output line_t [LinesPerTag-1:0] group_free_line_o,
 
     // Tag return
     output logic     end_valid_o,
@@ -64,144 +69,13 @@ module bsp_cpl_drain
     output fault_t    fault_o
 );
 
-  localparam int unsigned JobDepth = 4;
-  localparam int unsigned AwDepth = 4;
-  localparam int unsigned RespDepth = 32;
-  localparam int unsigned WDepth = 4;
-  localparam int unsigned BeatW = 4;
-  localparam logic [AxiIdW-1:0] WriteId = '0;
-
-  typedef struct packed {
-    tag_t tag;
-    func_t func;
-    logic quar;
-    logic discard;
-    logic [LineCntW-1:0] nlines;
-    logic [LineCntW-1:0] charged;
-    logic [ItemW-1:0] items;
-    logic [5:0] shift;
-    logic lead;
-    logic [BeatW-1:0] nbeats;
-    logic [BeatW-1:0] out_beats;
-    logic [BeatW-1:0] first_burst;
-    logic [5:0] dev_lo;
-    logic [6:0] last_hi;
-  } job_t;
-
-  typedef struct packed {
-    logic [DevAddrW-1:6] line_addr;
-    logic [DevAddrW-1:12] next_page;
-    logic [BeatW-1:0] first_burst;
-    logic [BeatW-1:0] second_burst;
-  } aw_entry_t;
-
-  typedef struct packed {
-    slot_t slot;
-    func_t func;
-    queue_t qnum;
-    status_e status;
-    logic [1:0] bursts;
-    dev_addr_t addr;
-  } resp_entry_t;
-
-  typedef struct packed {
-    tag_t tag;
-    func_t func;
-    logic quar;
-    logic [LineCntW-1:0] charged;
-    logic has_line;
-    logic read;
-    logic out;
-    logic [5:0] shift;
-    logic [6:0] lo;
-    logic [6:0] hi;
-    logic wlast;
-    logic job_last;
-  } item_t;
-
-  typedef struct packed {
-    logic read;
-    logic out;
-    logic [5:0] shift;
-    logic [6:0] lo;
-    logic [6:0] hi;
-    logic wlast;
-  } beat_item_t;
-
-  typedef struct packed {
-    data_t data;
-    strb_t strb;
-    logic  last;
-  } w_beat_t;
-
-  // Ready queue
-  logic ready_valid, ready_ready, ready_pop;
-  ready_entry_t ready_head;
-  logic [$clog2(NumDataTag+1)-1:0] ready_count;
-
-  bsp_fifo #(
-      .Width($bits(ready_entry_t)),
-      .Depth(NumDataTag)
-  ) u_ready (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (ready_push_i),
-      .in_ready_o (ready_ready),
-      .in_data_i  (ready_entry_i),
-      .out_valid_o(ready_valid),
-      .out_ready_i(ready_pop),
-      .out_data_o (ready_head),
-      .count_o    (ready_count)
-  );
-
-  // Issue record for the drain
-  tag_info_t info, info_write;
-
-  assign info_write = '{
-          func: issue_i.func,
-          qnum: issue_i.qnum,
-          slot: issue_i.owner,
-          len: issue_i.len,
-          host_lo: issue_i.host_lo,
-          dev_off: issue_i.dev_off
-      };
-
-  bsp_ram_1r1w #(
-      .Width($bits(tag_info_t)),
-      .Depth(NumTag)
-  ) u_info (
-      .clk_i,
-      .rd_en_i  (ready_pop),
-      .rd_addr_i(ready_head.tag),
-      .rd_data_o(info),
-      .wr_en_i  (issue_valid_i && issue_i.tclass == TC_DATA),
-      .wr_addr_i(issue_i.tag),
-      .wr_data_i(info_write)
-  );
-
-  // Job, address and response queues
-  logic job_in, job_ready, job_valid, job_pop;
-  job_t job_d, job;
-  logic [$clog2(JobDepth+1)-1:0] job_count;
-  logic aw_in, aw_ready, aw_valid, aw_pop;
-  aw_entry_t aw_d, aw_head;
-  logic [$clog2(AwDepth+1)-1:0] aw_count;
-  logic resp_in, resp_ready, resp_valid, resp_pop;
-  resp_entry_t resp_d, resp_head;
-  logic [$clog2(RespDepth+1)-1:0] resp_count;
-  logic w_in, w_ready, w_valid;
-  w_beat_t w_d, w_head;
-  logic [$clog2(WDepth+1)-1:0] w_count;
-
-  // Prep pipeline
   typedef struct packed {
     ready_entry_t entry;
     tag_info_t info;
     logic request_inside;
     logic first_inside;
     dev_addr_t addr;
-    logic [BeatW-1:0] nbeats;
+    logic [BeatCountW-1:0] nbeats;
     logic [6:0] to_page;
     logic [5:0] dev_lo;
     logic [LineCntW-1:0] charged;
@@ -211,31 +85,100 @@ module bsp_cpl_drain
     logic [DevAddrW-1:12] next_page;
   } shape_t;
 
-  logic p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q;
-  ready_entry_t p1_entry_q, p2_entry_q, p3_entry_q;
+  // Ready lists
+  logic ready_pop, ready_valid, ready_purge;
+  data_index_t  ready_index;
+  ready_entry_t ready_entry;
+  logic live_room, purge_room, hold;
+
+  // Shaping pipeline
+  tag_info_t info, info_write;
+  logic p2_valid_q, p3_valid_q, p4_valid_q;
+  logic p2_purge_q, p3_purge_q, p4_purge_q;
+  ready_entry_t p2_entry_q, p3_entry_q;
   tag_info_t p2_info_q, p3_info_q;
   aperture_t p2_aperture_q;
   dev_addr_t p3_addr_q;
   logic [DevAddrW:0] p3_room_q;
   shape_t p4_q;
   logic [2:0] in_prep;
+  logic to_purge;
+  job_t job_d;
+  aw_entry_t aw_d;
+  resp_entry_t resp_d;
+  purge_entry_t purge_d;
 
-  // Pop a tag only when every queue behind the prep has room
-  assign in_prep = 3'(p1_valid_q) + 3'(p2_valid_q) + 3'(p3_valid_q) + 3'(p4_valid_q);
-  assign ready_pop = ready_valid
-                     && (32'(job_count) + 32'(in_prep) < JobDepth)
+  // Job, address, response and purge queues
+  logic job_push, aw_push, resp_push, purge_push;
+  logic [$clog2(JobDepth+1)-1:0] job_count;
+  logic [$clog2(AwDepth+1)-1:0] aw_count;
+  logic [$clog2(RespDepth+1)-1:0] resp_count;
+  logic [$clog2(PurgeDepth+1)-1:0] purge_count;
+  logic drop_valid, drop_take;
+  purge_entry_t drop;
+  logic start, start_dropped;
+  logic purge_fire, move_end_valid, purge_end_valid;
+  job_end_t move_end, purge_end;
+  logic retire_done_valid;
+  req_done_t retire_done;
+  func_t retire_done_func;
+
+  // Pop a read only when every queue it may enter has room. A function can enter teardown while
+  // its read is being shaped, so a live read also needs room in the purge queue.
+  assign in_prep = 3'(ready_valid) + 3'(p2_valid_q) + 3'(p3_valid_q) + 3'(p4_valid_q);
+  assign purge_room = (32'(purge_count) + 32'(in_prep) < PurgeDepth);
+  assign live_room = purge_room && (32'(job_count) + 32'(in_prep) < JobDepth)
                      && (32'(aw_count) + 32'(in_prep) < AwDepth)
                      && (32'(resp_count) + 32'(in_prep) < RespDepth);
 
+  // Stop popping while a waiting job is dropped, so the shaping leaves the purge queue's input free
+  assign hold = drop_valid;
+
+  bsp_cpl_ready u_ready (
+      .clk_i,
+      .rst_ni,
+      .func_teardown_i,
+      .push_i      (ready_push_i),
+      .push_entry_i(ready_entry_i),
+      .live_room_i (live_room),
+      .purge_room_i(purge_room),
+      .hold_i      (hold),
+      .pop_o       (ready_pop),
+      .pop_index_o (ready_index),
+      .out_valid_o (ready_valid),
+      .out_entry_o (ready_entry),
+      .out_purge_o (ready_purge)
+  );
+
+  // Issue record for the drain
+  assign info_write = '{
+          qnum: issue_i.qnum,
+          slot: issue_i.owner,
+          len: issue_i.len,
+          host_lo: issue_i.host_lo,
+          dev_off: issue_i.dev_off
+      };
+
+  bsp_ram_1r1w #(
+      .Width($bits(tag_info_t)),
+      .Depth(NumDataTag)
+  ) u_info (
+      .clk_i,
+      .rd_en_i  (ready_pop),
+      .rd_addr_i(ready_index),
+      .rd_data_o(info),
+      .wr_en_i  (issue_valid_i && issue_i.tclass == TC_DATA),
+      .wr_addr_i(data_index(issue_i.tag)),
+      .wr_data_i(info_write)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       p4_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= ready_pop;
-      p2_valid_q <= p1_valid_q;
+      p2_valid_q <= ready_valid;
       p3_valid_q <= p2_valid_q;
       p4_valid_q <= p3_valid_q;
     end
@@ -243,11 +186,11 @@ module bsp_cpl_drain
 
   // Look up the aperture
   always_ff @(posedge clk_i) begin
-    if (ready_pop) p1_entry_q <= ready_head;
-    if (p1_valid_q) begin
-      p2_entry_q <= p1_entry_q;
+    if (ready_valid) begin
+      p2_entry_q <= ready_entry;
+      p2_purge_q <= ready_purge;
       p2_info_q <= info;
-      p2_aperture_q <= aperture_i[info.func];
+      p2_aperture_q <= aperture_i[ready_entry.func];
     end
   end
 
@@ -255,6 +198,7 @@ module bsp_cpl_drain
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
       p3_entry_q <= p2_entry_q;
+      p3_purge_q <= p2_purge_q;
       p3_info_q  <= p2_info_q;
       p3_room_q  <= {1'b0, p2_aperture_q.size} - {1'b0, p2_info_q.dev_off};
       p3_addr_q  <= p2_aperture_q.base + p2_info_q.dev_off;
@@ -274,6 +218,7 @@ module bsp_cpl_drain
       to_page_bytes = 13'h1000 - 13'(p3_addr_q[11:0]);
       first_bytes = (13'(p3_info_q.len) < to_page_bytes) ? 13'(p3_info_q.len) : to_page_bytes;
       big_room = (p3_room_q[DevAddrW-1:13] != '0);
+      p4_purge_q <= p3_purge_q;
       p4_q <= '{
           entry: p3_entry_q,
           info: p3_info_q,
@@ -285,7 +230,7 @@ module bsp_cpl_drain
           ),
           first_inside: !p3_room_q[DevAddrW] && (big_room || p3_room_q[12:0] >= first_bytes),
           addr: p3_addr_q,
-          nbeats: BeatW'(last_off[10:6]) + 1'b1,
+          nbeats: BeatCountW'(last_off[10:6]) + 1'b1,
           to_page: 7'd64 - 7'(p3_addr_q[11:6]),
           dev_lo: dev_lo,
           charged: LineCntW'((11'(host_lo) + 11'(p3_info_q.len) + 11'd63) >> 6),
@@ -302,17 +247,19 @@ module bsp_cpl_drain
   always_comb begin
     logic discard;
     status_e status;
-    logic [BeatW-1:0] first_burst;
+    logic [BeatCountW-1:0] first_burst;
 
     discard = (p4_q.entry.kind != END_OK) || !p4_q.first_inside;
     if (p4_q.entry.kind != END_OK) status = end_status(p4_q.entry.kind);
     else if (!p4_q.request_inside) status = ST_APERTURE;
     else status = ST_OK;
-    first_burst = (7'(p4_q.nbeats) <= p4_q.to_page) ? p4_q.nbeats : BeatW'(p4_q.to_page);
+    first_burst = (7'(p4_q.nbeats) <= p4_q.to_page) ? p4_q.nbeats : BeatCountW'(p4_q.to_page);
 
     job_d = '{
         tag: p4_q.entry.tag,
-        func: p4_q.info.func,
+        func: p4_q.entry.func,
+        slot: p4_q.info.slot,
+        kind: p4_q.entry.kind,
         quar: p4_q.entry.kind == END_TIMEOUT,
         discard: discard,
         nlines: p4_q.entry.nlines,
@@ -341,374 +288,128 @@ module bsp_cpl_drain
 
     resp_d = '{
         slot: p4_q.info.slot,
-        func: p4_q.info.func,
+        func: p4_q.entry.func,
         qnum: p4_q.info.qnum,
         status: status,
         bursts: discard ? 2'd0 : ((aw_d.second_burst != '0) ? 2'd2 : 2'd1),
         addr: p4_q.info.dev_off
     };
-  end
 
-  assign job_in  = p4_valid_q;
-  assign aw_in   = p4_valid_q && !job_d.discard;
-  assign resp_in = p4_valid_q;
-
-  bsp_fifo #(
-      .Width($bits(job_t)),
-      .Depth(JobDepth)
-  ) u_job (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (job_in),
-      .in_ready_o (job_ready),
-      .in_data_i  (job_d),
-      .out_valid_o(job_valid),
-      .out_ready_i(job_pop),
-      .out_data_o (job),
-      .count_o    (job_count)
-  );
-
-  bsp_fifo #(
-      .Width($bits(aw_entry_t)),
-      .Depth(AwDepth)
-  ) u_aw (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (aw_in),
-      .in_ready_o (aw_ready),
-      .in_data_i  (aw_d),
-      .out_valid_o(aw_valid),
-      .out_ready_i(aw_pop),
-      .out_data_o (aw_head),
-      .count_o    (aw_count)
-  );
-
-  bsp_fifo #(
-      .Width($bits(resp_entry_t)),
-      .Depth(RespDepth)
-  ) u_resp (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (resp_in),
-      .in_ready_o (resp_ready),
-      .in_data_i  (resp_d),
-      .out_valid_o(resp_valid),
-      .out_ready_i(resp_pop),
-      .out_data_o (resp_head),
-      .count_o    (resp_count)
-  );
-
-  // Record job-start decisions in job order
-  logic job_start, cancel, cancel_q;
-  logic aw_cancel_valid, aw_cancel, aw_cancel_ready;
-  logic resp_cancel_valid, resp_cancel, resp_cancel_ready;
-
-  bsp_fifo #(
-      .Width(1),
-      .Depth(AwDepth)
-  ) u_aw_cancel (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (job_start && !job.discard),
-      .in_ready_o (aw_cancel_ready),
-      .in_data_i  (cancel),
-      .out_valid_o(aw_cancel_valid),
-      .out_ready_i(aw_pop),
-      .out_data_o (aw_cancel),
-      .count_o    ()
-  );
-
-  bsp_fifo #(
-      .Width(1),
-      .Depth(RespDepth)
-  ) u_resp_cancel (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (job_start),
-      .in_ready_o (resp_cancel_ready),
-      .in_data_i  (cancel),
-      .out_valid_o(resp_cancel_valid),
-      .out_ready_i(resp_pop),
-      .out_data_o (resp_cancel),
-      .count_o    ()
-  );
-
-  // Walk the job's items
-  logic [ItemW-1:0] item_q;
-  logic r_fire;
-  item_t r_item;
-  logic b_valid_q, b_go, credit_ok;
-  item_t b_q;
-  logic d_valid_q;
-  beat_item_t d_q;
-  logic e_valid_q;
-  beat_item_t e_q;
-  data_t e_data_q, prev_q;
-  logic end_valid_q;
-  job_end_t end_q;
-
-  // Drop a job whose function is in teardown when it starts, before its address is sent
-  assign job_start = r_fire && (item_q == '0);
-  assign cancel = (item_q == '0) ? (!job.discard && func_teardown_i[job.func]) : cancel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cancel_q <= 1'b0;
-    else if (job_start) cancel_q <= cancel;
-  end
-
-  always_comb begin
-    logic [BeatW-1:0] beat;
-    logic first_beat, last_beat;
-    beat = BeatW'(item_q) - BeatW'(job.lead);
-    first_beat = (beat == '0);
-    last_beat = (beat == job.nbeats - 1'b1);
-    r_item = '{
-        tag: job.tag,
-        func: job.func,
-        quar: job.quar,
-        charged: job.charged,
-        has_line: (item_q < ItemW'(job.nlines)),
-        read: (item_q < ItemW'(job.nlines)) && !job.discard && !cancel,
-        out: !job.discard && !cancel && (item_q >= ItemW'(job.lead)) && (beat < job.out_beats),
-        shift: job.shift,
-        lo: first_beat ? 7'(job.dev_lo) : 7'd0,
-        hi: last_beat ? job.last_hi : 7'd64,
-        wlast: last_beat || (beat == job.first_burst - 1'b1),
-        job_last: (item_q == job.items - 1'b1)
+    purge_d = '{
+        tag: p4_q.entry.tag,
+        func: p4_q.entry.func,
+        slot: p4_q.info.slot,
+        status: purge_status(p4_q.entry.kind),
+        quar: p4_q.entry.kind == END_TIMEOUT,
+        nlines: p4_q.entry.nlines,
+        charged: p4_q.charged
     };
   end
 
-  assign r_fire = job_valid && (!b_valid_q || b_go);
-  assign job_pop = r_fire && r_item.job_last;
-  assign list_read_o = r_fire && r_item.has_line;
-  assign list_tag_o = job.tag;
-  assign list_index_o = LineIndexW'(item_q);
+  // Send the read to the purge when its function is in teardown, else to the AXI side. A waiting
+  // job dropped by teardown enters the purge in a cycle the shaping leaves free.
+  assign to_purge = p4_valid_q && (p4_purge_q || func_teardown_i[p4_q.entry.func]);
+  assign job_push = p4_valid_q && !to_purge;
+  assign aw_push = job_push && !job_d.discard;
+  assign resp_push = job_push;
+  assign drop_take = drop_valid && !to_purge && purge_room;
+  assign purge_push = to_purge || drop_take;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) item_q <= '0;
-    else if (r_fire) item_q <= r_item.job_last ? '0 : item_q + 1'b1;
-  end
-
-  // Read the line when the W queue has room
-  assign credit_ok = (32'(w_count) + 32'(d_valid_q) + 32'(e_valid_q) < WDepth);
-  assign read_req_o = b_valid_q && b_q.read && credit_ok;
-  assign read_line_o = list_line_i;
-  assign b_go = b_valid_q && credit_ok && (!b_q.read || read_grant_i);
-  assign free_o = b_go && b_q.has_line;
-  assign free_line_o = list_line_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q   <= 1'b0;
-      d_valid_q   <= 1'b0;
-      e_valid_q   <= 1'b0;
-      end_valid_q <= 1'b0;
-    end else begin
-      if (r_fire) b_valid_q <= 1'b1;
-      else if (b_go) b_valid_q <= 1'b0;
-      d_valid_q   <= b_go;
-      e_valid_q   <= d_valid_q;
-      end_valid_q <= b_go && b_q.job_last;
-    end
-  end
-
-  // Report the lines charged at issue rather than those written, because the scheduler counted
-  // every line the request touches.
-  always_ff @(posedge clk_i) begin
-    if (r_fire) b_q <= r_item;
-    if (b_go) begin
-      d_q <= '{
-          read: b_q.read,
-          out: b_q.out,
-          shift: b_q.shift,
-          lo: b_q.lo,
-          hi: b_q.hi,
-          wlast: b_q.wlast
-      };
-    end
-    if (d_valid_q) e_q <= d_q;
-    if (d_valid_q && d_q.read) e_data_q <= read_data_i;
-    if (e_valid_q) prev_q <= e_data_q;
-    if (b_go && b_q.job_last) begin
-      end_q <= '{tag: b_q.tag, func: b_q.func, quar: b_q.quar, lines: b_q.charged};
-    end
-  end
-
-  assign end_valid_o = end_valid_q;
-  assign end_o = end_q;
-
-  // Rotate to device alignment
-  always_comb begin
-    w_d.data = (e_q.shift == '0) ? e_data_q : DataW'({e_data_q, prev_q} >> (8 * e_q.shift));
-    w_d.strb = ({DataBytes{1'b1}} << e_q.lo) & ({DataBytes{1'b1}} >> (7'd64 - e_q.hi));
-    w_d.last = e_q.wlast;
-  end
-
-  assign w_in = e_valid_q && e_q.out;
-
-  bsp_fifo #(
-      .Width($bits(w_beat_t)),
-      .Depth(WDepth)
-  ) u_w (
+  bsp_cpl_move u_move (
       .clk_i,
       .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (w_in),
-      .in_ready_o (w_ready),
-      .in_data_i  (w_d),
-      .out_valid_o(w_valid),
-      .out_ready_i(axi_wready_i),
-      .out_data_o (w_head),
-      .count_o    (w_count)
+      .func_teardown_i,
+      .job_push_i     (job_push),
+      .job_i          (job_d),
+      .job_count_o    (job_count),
+      .aw_push_i      (aw_push),
+      .aw_i           (aw_d),
+      .aw_count_o     (aw_count),
+      .drop_valid_o   (drop_valid),
+      .drop_o         (drop),
+      .drop_take_i    (drop_take),
+      .start_o        (start),
+      .start_dropped_o(start_dropped),
+      .list_block_i   (purge_fire),
+      .list_read_o,
+      .list_tag_o,
+      .list_index_o,
+      .list_line_i,
+      .read_req_o,
+      .read_line_o,
+      .read_grant_i,
+      .read_data_i,
+      .free_o,
+      .free_line_o,
+      .end_block_i    (purge_fire),
+      .end_valid_o    (move_end_valid),
+      .end_o          (move_end),
+      .axi_awvalid_o,
+      .axi_awready_i,
+      .axi_awid_o,
+      .axi_awaddr_o,
+      .axi_awlen_o,
+      .axi_awsize_o,
+      .axi_awburst_o,
+      .axi_wvalid_o,
+      .axi_wready_i,
+      .axi_wdata_o,
+      .axi_wstrb_o,
+      .axi_wlast_o
   );
 
-  assign axi_wvalid_o = w_valid;
-  assign axi_wdata_o  = w_head.data;
-  assign axi_wstrb_o  = w_head.strb;
-  assign axi_wlast_o  = w_head.last;
+  bsp_cpl_retire u_retire (
+      .clk_i,
+      .rst_ni,
+      .resp_push_i    (resp_push),
+      .resp_i         (resp_d),
+      .resp_count_o   (resp_count),
+      .start_i        (start),
+      .start_dropped_i(start_dropped),
+      .axi_bvalid_i,
+      .axi_bready_o,
+      .axi_bid_i,
+      .axi_bresp_i,
+      .done_valid_o   (retire_done_valid),
+      .done_o         (retire_done),
+      .done_func_o    (retire_done_func),
+      .fault_valid_o,
+      .fault_o
+  );
 
-  // Send one or two bursts
-  logic aw_second_q;
+  bsp_cpl_purge u_purge (
+      .clk_i,
+      .rst_ni,
+      .push_i            (purge_push),
+      .entry_i           (to_purge ? purge_d : drop),
+      .count_o           (purge_count),
+      .group_read_o      (purge_fire),
+      .group_tag_o,
+      .group_line_i,
+      .group_free_o,
+      .group_free_line_o,
+      .end_valid_o       (purge_end_valid),
+      .end_o             (purge_end),
+      .drain_done_valid_i(retire_done_valid),
+      .drain_done_i      (retire_done),
+      .drain_done_func_i (retire_done_func),
+      .done_valid_o,
+      .done_o,
+      .done_func_o
+  );
 
-  assign axi_awvalid_o = aw_valid && aw_cancel_valid && !aw_cancel;
-  assign axi_awid_o = WriteId;
-  assign axi_awaddr_o = aw_second_q ? {aw_head.next_page, 12'b0} : {aw_head.line_addr, 6'b0};
-  assign axi_awlen_o = 8'(aw_second_q ? aw_head.second_burst : aw_head.first_burst) - 8'd1;
-  assign axi_awsize_o = 3'd6;
-  assign axi_awburst_o = 2'b01;
-  assign aw_pop = (aw_valid && aw_cancel_valid && aw_cancel)
-                  || (axi_awvalid_o && axi_awready_i
-                      && (aw_second_q || aw_head.second_burst == '0));
+  assign group_read_o = purge_fire;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) aw_second_q <= 1'b0;
-    else if (axi_awvalid_o && axi_awready_i) aw_second_q <= !aw_pop;
-  end
-
-  logic unused_inputs;
-  assign unused_inputs = ^{issue_i.epoch, axi_bresp_i[0], e_q.read};
-
-  // Retire requests on their last response
-  logic [1:0] b_count_q;
-  logic b_err_q;
-  logic b_take, b_error;
-  logic [1:0] bursts;
-  logic done_valid_q, fault_valid_q;
-  req_done_t done_q;
-  func_t done_func_q;
-  fault_t fault_q;
-  status_e done_status;
-
-  assign bursts = resp_cancel ? 2'd0 : resp_head.bursts;
-  assign axi_bready_o = resp_valid && resp_cancel_valid && (bursts != '0);
-  assign b_take = axi_bvalid_i && axi_bready_o;
-  assign b_error = b_err_q || (b_take && axi_bresp_i[1]);
-  assign resp_pop = resp_valid && resp_cancel_valid
-                    && ((bursts == '0) || (b_take && (b_count_q + 1'b1 == bursts)));
-
-  always_comb begin
-    if (resp_cancel) done_status = ST_GATE_DROP;
-    else if (bursts != '0 && b_error) done_status = ST_AXI_ERR;
-    else done_status = resp_head.status;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_count_q <= '0;
-      b_err_q <= 1'b0;
-      done_valid_q <= 1'b0;
-      fault_valid_q <= 1'b0;
-    end else begin
-      if (resp_pop) begin
-        b_count_q <= '0;
-        b_err_q   <= 1'b0;
-      end else if (b_take) begin
-        b_count_q <= b_count_q + 1'b1;
-        b_err_q   <= b_error;
-      end
-      done_valid_q  <= resp_pop;
-      fault_valid_q <= resp_pop && (done_status == ST_AXI_ERR || done_status == ST_APERTURE);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (resp_pop) begin
-      done_q <= '{slot: resp_head.slot, status: done_status};
-      done_func_q <= resp_head.func;
-      fault_q <= '{
-          func: resp_head.func,
-          qnum: resp_head.qnum,
-          kind: (done_status == ST_AXI_ERR) ? FK_AXI_WR : FK_APERTURE,
-          addr: 64'(resp_head.addr)
-      };
-    end
-  end
-
-  assign done_valid_o = done_valid_q;
-  assign done_o = done_q;
-  assign done_func_o = done_func_q;
-  assign fault_valid_o = fault_valid_q;
-  assign fault_o = fault_q;
+  // Return tags from either side. The purge never ends a tag in the cycle the drain does.
+  assign end_valid_o = move_end_valid || purge_end_valid;
+  assign end_o = purge_end_valid ? purge_end : move_end;
 
 `ifndef SYNTHESIS
-  logic unused_signals;
-  assign unused_signals = ^{axi_bid_i, ready_count};
-
-  // Track burst lengths
-  logic [7:0] aw_lens_q[$];
-  logic [8:0] w_beats_q;
-  logic w_len_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_lens_q.delete();
-      w_beats_q <= '0;
-    end else begin
-      if (axi_awvalid_o && axi_awready_i) aw_lens_q.push_back(axi_awlen_o);
-      if (axi_wvalid_o && axi_wready_i) begin
-        if (axi_wlast_o) begin
-          w_beats_q <= '0;
-          if (aw_lens_q.size() != 0) void'(aw_lens_q.pop_front());
-        end else begin
-          w_beats_q <= w_beats_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    w_len_ok = 1'b1;
-    if (aw_lens_q.size() != 0) begin
-      w_len_ok = axi_wlast_o == (w_beats_q == 9'(aw_lens_q[0]));
-    end
-  end
-
-  `BSP_ASSERT_STABLE(AwStable, axi_awvalid_o, axi_awready_i, {axi_awaddr_o, axi_awlen_o, axi_awid_o
-                     })
-  `BSP_ASSERT_STABLE(WStable, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wstrb_o, axi_wlast_o})
-  `BSP_ASSERT(WCountMatchesLen, axi_wvalid_o |-> w_len_ok)
-  `BSP_ASSERT(AwInsidePage, axi_awvalid_o |-> 32'(axi_awaddr_o[11:6]) + 32'(axi_awlen_o) < 64)
-  `BSP_ASSERT(ReadyNoOverflow, ready_push_i |-> ready_ready)
-  `BSP_ASSERT(JobNoOverflow, job_in |-> job_ready)
-  `BSP_ASSERT(AwNoOverflow, aw_in |-> aw_ready)
-  `BSP_ASSERT(RespNoOverflow, resp_in |-> resp_ready)
-  `BSP_ASSERT(WNoOverflow, w_in |-> w_ready)
-  `BSP_ASSERT(AwCancelNoOverflow, job_start && !job.discard |-> aw_cancel_ready)
-  `BSP_ASSERT(RespCancelNoOverflow, job_start |-> resp_cancel_ready)
-  `BSP_ASSERT(BOnlyExpected, axi_bvalid_i |-> resp_valid)
+  `BSP_ASSERT(EndOneSide, !(move_end_valid && purge_end_valid))
   `BSP_ASSERT(
       RequestLen,
       p4_valid_q |-> p4_q.info.len != '0 && 32'(p4_q.info.host_lo[8:0]) + 32'(p4_q.info.len) <= 512)
-  `BSP_ASSERT(JobLines, p4_valid_q && !job_d.discard |-> p4_q.entry.nlines == p4_q.charged)
-  `BSP_ASSERT_KNOWN(AwValidKnown, axi_awvalid_o)
-  `BSP_ASSERT_KNOWN(WValidKnown, axi_wvalid_o)
-  `BSP_ASSERT_KNOWN(BReadyKnown, axi_bready_o)
-  `BSP_ASSERT_KNOWN(DoneValidKnown, done_valid_o)
+  `BSP_ASSERT(JobLines, job_push && !job_d.discard |-> p4_q.entry.nlines == p4_q.charged)
 `endif
 
 endmodule

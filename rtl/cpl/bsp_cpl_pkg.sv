@@ -14,6 +14,24 @@ package bsp_cpl_pkg;
   localparam int unsigned TickW = TimeoutW + 1;
   localparam int unsigned ItemW = 4;
   localparam int unsigned NumHazard = 4;
+  localparam int unsigned DataIndexW = $clog2(NumDataTag);
+
+  // Drain queue depths
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned AwDepth = 4;
+  localparam int unsigned RespDepth = 32;
+  localparam int unsigned PurgeDepth = 8;
+
+  // Data tags numbered from zero, for tables that hold only data reads
+  typedef logic [DataIndexW-1:0] data_index_t;
+
+  function automatic data_index_t data_index(tag_t tag);
+    return DataIndexW'(tag - tag_t'(FirstDataTag));
+  endfunction
+
+  function automatic tag_t data_tag(data_index_t index);
+    return tag_t'(index) + tag_t'(FirstDataTag);
+  endfunction
 
   // How a request ended
   typedef enum logic [2:0] {
@@ -56,16 +74,16 @@ package bsp_cpl_pkg;
     tag_count_t count;
   } tag_state_t;
 
-  // Ready queue entry
+  // Finished data read waiting for the drain
   typedef struct packed {
     tag_t tag;
+    func_t func;
     end_kind_e kind;
     logic [LineCntW-1:0] nlines;
   } ready_entry_t;
 
   // Drain-side copy of the issue record
   typedef struct packed {
-    func_t func;
     queue_t qnum;
     slot_t slot;
     req_len_t len;
@@ -97,6 +115,56 @@ package bsp_cpl_pkg;
     logic [LineCntW-1:0] lines;
   } job_end_t;
 
+  // Drain job, one data read
+  typedef struct packed {
+    tag_t tag;
+    func_t func;
+    slot_t slot;
+    end_kind_e kind;
+    logic quar;
+    logic discard;
+    logic [LineCntW-1:0] nlines;
+    logic [LineCntW-1:0] charged;
+    logic [ItemW-1:0] items;
+    logic [5:0] shift;
+    logic lead;
+    logic [BeatCountW-1:0] nbeats;
+    logic [BeatCountW-1:0] out_beats;
+    logic [BeatCountW-1:0] first_burst;
+    logic [5:0] dev_lo;
+    logic [6:0] last_hi;
+  } job_t;
+
+  // Write address of a job, one or two bursts
+  typedef struct packed {
+    logic [DevAddrW-1:6]   line_addr;
+    logic [DevAddrW-1:12]  next_page;
+    logic [BeatCountW-1:0] first_burst;
+    logic [BeatCountW-1:0] second_burst;
+  } aw_entry_t;
+
+  // Write responses a job waits for
+  typedef struct packed {
+    slot_t slot;
+    func_t func;
+    queue_t qnum;
+    status_e status;
+    logic [1:0] bursts;
+    dev_addr_t addr;
+  } resp_entry_t;
+
+  // Data read of a function in teardown, ended without a write
+  typedef struct packed {
+    tag_t tag;
+    func_t func;
+    slot_t slot;
+    status_e status;
+    logic quar;
+    logic [LineCntW-1:0] nlines;
+    logic [LineCntW-1:0] charged;
+  } purge_entry_t;
+
+  // Outcome of a read, or of a read dropped by teardown
   function automatic status_e end_status(end_kind_e kind);
     case (kind)
       END_UR: return ST_CPL_UR;
@@ -106,6 +174,10 @@ package bsp_cpl_pkg;
       END_DROP: return ST_GATE_DROP;
       default: return ST_OK;
     endcase
+  endfunction
+
+  function automatic status_e purge_status(end_kind_e kind);
+    return (kind == END_OK) ? ST_GATE_DROP : end_status(kind);
   endfunction
 
 endpackage

@@ -383,7 +383,12 @@ module bsp_cpl_rx
   assign line_data_o = s2_q.data;
 
   assign ready_push_o = s2_done && (s2_q.tclass == TC_DATA);
-  assign ready_entry_o = '{tag: s2_q.tag, kind: s2_q.kind, nlines: s2_q.nlines};
+  assign ready_entry_o = '{
+          tag: s2_q.tag,
+          func: s2_q.func,
+          kind: s2_q.kind,
+          nlines: s2_q.nlines
+      };
   assign tag_done_o = s2_done && (s2_q.tclass != TC_DATA);
   assign tag_done_tag_o = s2_q.tag;
   assign fetch_free_o = s2_done && (s2_q.tclass == TC_FETCH);

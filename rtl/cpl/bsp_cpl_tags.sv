@@ -47,9 +47,9 @@ module bsp_cpl_tags
   localparam int unsigned FetchCountW = $clog2(NumFetchTag + 1);
   localparam int unsigned DataCountW = $clog2(NumDataTag + 1);
 
-  tag_flags_t flags_q[NumTag];
-  tag_fixed_t fixed_q[NumTag];
-  tag_count_t count_q[NumTag];
+  tag_flags_t [NumTag-1:0] flags_q;
+  tag_fixed_t [NumTag-1:0] fixed_q;
+  tag_count_t [NumTag-1:0] count_q;
 
   logic issue_fetch, issue_data;
   logic sweep_release_fetch, sweep_release_data;
@@ -59,6 +59,8 @@ module bsp_cpl_tags
   logic [FetchCountW-1:0] fetch_free;
   logic [ DataCountW-1:0] data_free;
   logic fetch_avail, data_avail;
+  tag_fixed_t issue_fixed;
+  tag_count_t issue_count;
 
   // Read ports
   assign rx_state_o = '{
@@ -72,40 +74,7 @@ module bsp_cpl_tags
           count: count_q[sweep_tag_i]
       };
 
-  for (genvar t = 0; t < NumTag; t++) begin : g_busy
-    assign busy_o[t] = flags_q[t].busy;
-  end
-
-  // Update control flags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTag; t++) flags_q[t] <= '0;
-    end else begin
-      if (issue_valid_i) begin
-        flags_q[issue_i.tag] <= '{busy: 1'b1, pending: 1'b1, default: 1'b0};
-      end
-      if (rx_write_i) flags_q[rx_write_tag_i] <= rx_flags_i;
-      if (rx_done_i) flags_q[rx_done_tag_i].busy <= 1'b0;
-      if (sweep_valid_i && sweep_i.timeout) begin
-        flags_q[sweep_i.tag].pending <= 1'b0;
-        flags_q[sweep_i.tag].quar <= 1'b1;
-        flags_q[sweep_i.tag].ready <= (sweep_i.fixed.tclass == TC_DATA);
-      end
-      if (sweep_valid_i && sweep_i.release_tag) begin
-        flags_q[sweep_i.tag].busy <= 1'b0;
-        flags_q[sweep_i.tag].quar <= 1'b0;
-      end
-      if (drain_end_valid_i) begin
-        flags_q[drain_end_i.tag].ready <= 1'b0;
-        if (!drain_end_i.quar) flags_q[drain_end_i.tag].busy <= 1'b0;
-      end
-    end
-  end
-
-  // Record the issue and progress
-  always_ff @(posedge clk_i) begin
-    if (issue_valid_i) begin
-      fixed_q[issue_i.tag] <= '{
+  assign issue_fixed = '{
           tclass: issue_i.tclass,
           func: issue_i.func,
           qnum: issue_i.qnum,
@@ -113,13 +82,58 @@ module bsp_cpl_tags
           fetch_id: issue_i.owner[FetchIdW-1:0],
           lo6: issue_i.host_lo[6]
       };
-      count_q[issue_i.tag] <= '{
+  assign issue_count = '{
           pos: PosW'(issue_i.host_lo[5:0]),
           remaining: PosW'(issue_i.len),
           nlines: '0
       };
+
+  // Keep each entry in its own registers, so the tables stay flip-flops with several ports
+  for (genvar t = 0; t < NumTag; t++) begin : g_entry
+    logic issue_hit, rx_hit, done_hit, timeout_hit, release_hit, end_hit;
+    tag_flags_t flags_d;
+
+    assign issue_hit = issue_valid_i && (issue_i.tag == tag_t'(t));
+    assign rx_hit = rx_write_i && (rx_write_tag_i == tag_t'(t));
+    assign done_hit = rx_done_i && (rx_done_tag_i == tag_t'(t));
+    assign timeout_hit = sweep_valid_i && sweep_i.timeout && (sweep_i.tag == tag_t'(t));
+    assign release_hit = sweep_valid_i && sweep_i.release_tag && (sweep_i.tag == tag_t'(t));
+    assign end_hit = drain_end_valid_i && (drain_end_i.tag == tag_t'(t));
+
+    // Update control flags
+    always_comb begin
+      flags_d = flags_q[t];
+      if (issue_hit) flags_d = '{busy: 1'b1, pending: 1'b1, default: 1'b0};
+      if (rx_hit) flags_d = rx_flags_i;
+      if (done_hit) flags_d.busy = 1'b0;
+      if (timeout_hit) begin
+        flags_d.pending = 1'b0;
+        flags_d.quar = 1'b1;
+        flags_d.ready = (sweep_i.fixed.tclass == TC_DATA);
+      end
+      if (release_hit) begin
+        flags_d.busy = 1'b0;
+        flags_d.quar = 1'b0;
+      end
+      if (end_hit) begin
+        flags_d.ready = 1'b0;
+        if (!drain_end_i.quar) flags_d.busy = 1'b0;
+      end
     end
-    if (rx_write_i) count_q[rx_write_tag_i] <= rx_count_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) flags_q[t] <= '0;
+      else flags_q[t] <= flags_d;
+    end
+
+    // Record the issue and progress
+    always_ff @(posedge clk_i) begin
+      if (issue_hit) fixed_q[t] <= issue_fixed;
+      if (issue_hit) count_q[t] <= issue_count;
+      else if (rx_hit) count_q[t] <= rx_count_i;
+    end
+
+    assign busy_o[t] = flags_q[t].busy;
   end
 
   // Free lists per class

@@ -988,7 +988,7 @@ module tb_cpl;
     aperture_i[fn(6)].size = dev_addr_t'(64'h2000);
     // The first burst fits and is written, the burst past the 4 KiB line is not
     for (int j = 0; j < 128; j++) begin
-      allowed[longint'(aperture_i[fn(6)].base) + 64'h1f80 + j] = host_byte(64'h6000_0000 + j);
+      allowed[longint'(aperture_i[fn(6)].base)+64'h1f80+j] = host_byte(64'h6000_0000 + j);
     end
     data_read(fn(6), 64'h6000_0000, 256, 64'h1f80, SEND_NORMAL, ST_APERTURE);
     data_read(fn(6), 64'h6000_1000, 128, 64'h1e00, SEND_NORMAL, ST_OK);
@@ -1302,6 +1302,144 @@ module tb_cpl;
     wait_idle(10000);
     if (faults(FK_CPL_POISON) - base_faults[FK_CPL_POISON] != 2) error("poison faults");
     check("cpl_poison_last", 1'b1);
+
+    // Teardown of a function whose data waits behind other functions' writes on a stalled port
+    // Other functions' reads of a single beat leave the drain holding a job's last item.
+    for (int other_len = 512; other_len >= 64; other_len -= 448) begin
+      int victim, others, victim_reads, first_slot, drops_before, cycles, writes_before;
+      $display("Test: teardown behind other functions' writes of %0d bytes", other_len);
+      victim = fn(17);
+      others = (NumLine / 32 < 20) ? NumLine / 32 : 20;
+      // Single-beat reads must fill the W queue and the line read stage ahead of the function
+      if (other_len == 64 && others < 6) others = 6;
+      victim_reads = (NumLine - others * other_len / 64) / 8 - 1;
+      aw_ready_pct = (other_len == 64) ? 100 : 0;
+      w_ready_pct = 0;
+      rc_gap_pct = 0;
+      split_any_pct = 50;
+      drops_before = teardown_drops;
+      for (int i = 0; i < others; i++) begin
+        longint dev_off;
+        dev_off  = (other_len == 64) ? (dev_next + 63) & ~64'h3f : dev_next + $urandom_range(63);
+        dev_next = dev_off + 600;
+        data_read(fn(victim + 1 + i % (NumFunc - 1)), (longint'($urandom()) << 12) + 512 * (i % 8),
+                  other_len, dev_off, SEND_NORMAL, ST_OK);
+      end
+      wait_sent();
+      first_slot = next_slot;
+      for (int i = 0; i < victim_reads; i++) begin
+        longint dev_off;
+        dev_off  = dev_next + $urandom_range(63);
+        dev_next = dev_off + 600;
+        data_read(victim, (longint'($urandom()) << 12) + 512 * (i % 8), 512, dev_off, SEND_NORMAL,
+                  ST_OK);
+      end
+      for (int i = 0; i < victim_reads; i++) slot_either[(first_slot+i)%NumSlot] = 1'b1;
+      wait_sent();
+      $display("  %0d lines held, %0d of them by the function torn down", lines_out,
+               lines_issued[victim] - lines_released[victim]);
+      writes_before = w_beats;
+      if (other_len == 64 && !(dut.u_drain.u_move.b_valid_q && dut.u_drain.u_move.b_q.job_last))
+        error("drain not holding a job's last item");
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      cycles = 0;
+      while (func_busy_o[victim] && cycles < 2000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      repeat (2) @(posedge clk_i);
+      $display("  function idle %0d cycles after teardown, with the AXI port stalled", cycles);
+      if (cycles > 300) error("teardown waited for other functions' writes");
+      if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
+      if (w_beats != writes_before) error("AXI port moved while stalled");
+      aw_ready_pct = 50;
+      w_ready_pct  = 40;
+      b_delay_max  = 3;
+      wait_idle(100000);
+      func_teardown_i[victim] = 1'b0;
+      $display("  %0d of %0d reads dropped", teardown_drops - drops_before, victim_reads);
+      if (teardown_drops - drops_before != victim_reads) error("a read of the function landed");
+      slot_either.delete();
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      b_delay_max = 0;
+      rc_gap_pct = 6;
+      split_any_pct = 30;
+    end
+    check("cpl_teardown_behind_other_writes", 1'b1);
+
+    // Teardown while the function's data is arriving and other functions drain slowly
+    $display("Test: teardown during random traffic");
+    begin
+      int victim, drops_before;
+      drops_before = teardown_drops;
+      victim = fn(24);
+      aw_ready_pct = 60;
+      w_ready_pct = 30;
+      b_delay_max = 6;
+      fork
+        for (int i = 0; i < 150; i++) begin
+          random_data_read(fn(victim + 1 + i % (NumFunc - 1)), SEND_NORMAL, ST_OK);
+        end
+        begin
+          for (int i = 0; i < 40; i++) begin
+            slot_either[next_slot] = 1'b1;
+            random_data_read(victim, SEND_NORMAL, ST_OK);
+            repeat ($urandom_range(2, 10)) @(posedge clk_i);
+          end
+        end
+        begin
+          repeat (600) @(posedge clk_i);
+          #0.1;
+          func_teardown_i[victim] = 1'b1;
+        end
+      join
+      wait_idle(200000);
+      func_teardown_i[victim] = 1'b0;
+      $display("  %0d reads of the function dropped", teardown_drops - drops_before);
+      slot_either.delete();
+      aw_ready_pct = 100;
+      w_ready_pct  = 100;
+      b_delay_max  = 0;
+    end
+    check("cpl_teardown_random", func_busy_o == '0);
+
+    // A table read is counted against no function
+    $display("Test: table read holds no function");
+    begin
+      req_t r;
+      int   walker;
+      walker = 1 % NumWalker;
+      walk_done.delete();
+      walk_err.delete();
+      r = '{
+          tclass: TC_WALK,
+          func: 0,
+          qnum: 0,
+          owner: walker,
+          host: 64'h7200_0040,
+          dev_off: 0,
+          len: 64,
+          epoch: epoch_i[0],
+          outcome: ST_OK
+      };
+      issue(TC_WALK, 0, 0, walker, r.host, 0, 64, epoch_i[0], tag);
+      reqs[tag] = r;
+      repeat (3) @(posedge clk_i);
+      if (func_busy_o[0] || old_busy_o[0]) error("table read counted for the PF");
+      epoch_i[0] = !epoch_i[0];
+      repeat (3) @(posedge clk_i);
+      if (old_busy_o[0]) error("table read counted in the PF's old epoch");
+      plan_completions(tag, r, SEND_NORMAL);
+      wait_idle(5000);
+      if (!walk_done.exists(walker) || walk_err[walker]) error("table read not delivered");
+      epoch_i[0] = !epoch_i[0];
+      walk_done.delete();
+      walk_err.delete();
+      reqs.delete(tag);
+    end
+    check("cpl_walk_no_function", 1'b1);
 
     // Everything returned
     $display("Test: quota returned");
