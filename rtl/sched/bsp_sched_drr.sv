@@ -39,10 +39,10 @@ module bsp_sched_drr
     output func_mask_t pick_onehot_o
 );
 
-  localparam logic signed [DeficitW-1:0] Rest = DeficitW'(RestDeficit);
-  localparam logic signed [DeficitW-1:0] Floor = -(DeficitW'(1) <<< (DeficitW - 2));
+  localparam deficit_t Rest = DeficitW'(RestDeficit);
+  localparam deficit_t Floor = -(DeficitW'(1) <<< (DeficitW - 2));
 
-  logic signed [NumFunc-1:0][DeficitW-1:0] deficit_q;
+  deficit_t [NumFunc-1:0] deficit_q;
   func_mask_t part_q, cover_q, idle_q;
   logic issue_busy_q;
   logic cooldown_q;
@@ -160,11 +160,11 @@ module bsp_sched_drr
   assign charge_pop = charge_valid && !pick && !raise;
 
   // Next deficits
-  logic signed [NumFunc-1:0][DeficitW-1:0] deficit_d;
+  deficit_t [NumFunc-1:0] deficit_d;
 
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
-      logic signed [DeficitW-1:0] quantum, charged;
+      deficit_t quantum, charged;
       quantum = $signed(DeficitW'(weight_i[f]) << 6);
       charged = deficit_q[f] - $signed(DeficitW'(charge_bytes));
       deficit_d[f] = deficit_q[f];
@@ -208,6 +208,9 @@ module bsp_sched_drr
   `BSP_ASSERT(DrrPickSpaced, pick |=> !pick)
   `BSP_ASSERT(DrrPickOrRaise, !(pick && raise))
   `BSP_ASSERT(DrrPickAdmitted, pick && HasQuota |-> res_ok_i[pick_func])
+  for (genvar f = 0; f < NumFunc; f++) begin : g_assert
+    `BSP_ASSERT(DrrDeficitAboveFloor, deficit_q[f] >= Floor - Rest)
+  end
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ package bsp_sched_pkg;
   // Deficit of an idle function and the cap above one quantum
   localparam int signed RestDeficit = MaxReqBytes;
 
+  // A signed element type, because elements of a signed packed array are unsigned
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
   // Context passes
   typedef enum logic [1:0] {
     OP_ISSUE = 2'd0,

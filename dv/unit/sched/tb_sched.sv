@@ -1194,23 +1194,38 @@ module tb_sched;
     end
   endtask
 
-  // Measure shares of backlogged functions with weights 1 to 8
-  task automatic measure_shares(int dir, string what);
-    longint unsigned bytes [8];
+  // Measure shares of backlogged functions with weights 1 to 8, with records charged to writes
+  task automatic measure_shares(int dir, string what, int mps = 2, int record_every = 0);
+    longint unsigned bytes[8];
     longint unsigned total;
+    int records;
     for (int f = 0; f < 8; f++) set_weight(f, f + 1);
     for (int f = 0; f < 8; f++) begin
-      func_sb[f].mps = 3'd2;
+      func_sb[f].mps = 3'(mps);
       func_sb[f].mrrs = 3'd2;
       u_xlat.map_mode[f] = MAP_2M;
       add_desc(f, dir, 64'h0000_0040_0000_0000 + (64'(f) << 28), 48'h0, 8 << 20, 1'b1);
     end
     wait_cycles(3000);
     for (int f = 0; f < 8; f++) bytes[f] = (dir == 0) ? read_bytes[f] : write_bytes[f];
-    wait_cycles(65536);
+    records = 0;
+    if (record_every > 0) begin
+      // Send one 16-byte record per function in every period
+      for (int n = 0; n < 65536 / record_every; n++) begin
+        for (int f = 0; f < 8; f++) begin
+          rec_feed.push_back('{hdr: write_hdr(f, 64'h5_0000 + (64'(f) << 12), 16, 1'b1, f, 1'b1),
+                             beats: 1});
+        end
+        records++;
+        wait_cycles(record_every);
+      end
+      $display("  %0d records per function sent during the window", records);
+    end else begin
+      wait_cycles(65536);
+    end
     total = 0;
     for (int f = 0; f < 8; f++) begin
-      bytes[f] = ((dir == 0) ? read_bytes[f] : write_bytes[f]) - bytes[f];
+      bytes[f] = ((dir == 0) ? read_bytes[f] : write_bytes[f]) - bytes[f] + 16 * records;
       total += bytes[f];
     end
     for (int f = 0; f < 8; f++) begin
@@ -1279,6 +1294,12 @@ module tb_sched;
     measure_shares(1, "write");
   endtask
 
+  // Records often leave a weight-4 function at a deficit just below zero
+  task automatic test_fair_write_records();
+    u_wr.ready_every = 4;
+    measure_shares(1, "write", 1, 64);
+  endtask
+
   task automatic test_fair_read();
     u_tags.min_latency = 1500;
     u_tags.max_latency = 1500;
@@ -1318,6 +1339,7 @@ module tb_sched;
       "quota_min",
       "throughput",
       "fair_write",
+      "fair_write_records",
       "fair_read",
       "reset_mid"
   };
@@ -1346,6 +1368,7 @@ module tb_sched;
       "quota_min": test_quota_min();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
+      "fair_write_records": test_fair_write_records();
       "fair_read": test_fair_read();
       "reset_mid": test_reset_mid();
       default: fail($sformatf("unknown test %s", name));
