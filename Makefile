@@ -7,7 +7,7 @@ RTL_F := $(BSP_ROOT)/rtl/bsp_ep.f
 VLT := $(BSP_ROOT)/rtl/lint/verilator.vlt
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model formal mutants synth clean
+.PHONY: all lint elab test model formal mutants synth synth-stat clean
 
 all: lint elab test
 
@@ -67,3 +67,13 @@ else
 	  scripts/synth_report.sh $(SYN_WORK)/$$unit DESIGN_NAME=bsp_$$unit DESIGN_NICKNAME=bsp_$$unit || exit 1; \
 	done
 endif
+
+# Cells and flop bits per unit from a generic Yosys pass
+STAT_WORK ?= $(BUILD)/syn-stat
+STAT_DEFINES ?=
+synth-stat:
+	@mkdir -p $(STAT_WORK)
+	@echo "synth-stat: yosys generic synthesis, one module per instance"
+	STAT_DIR=$(STAT_WORK) STAT_DEFINES="$(STAT_DEFINES)" \
+	  yosys -q -l $(STAT_WORK)/yosys.log -c syn/stat.tcl
+	scripts/synth_stat.py $(STAT_WORK) | tee $(STAT_WORK)/stat.txt

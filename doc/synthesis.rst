@@ -2,7 +2,7 @@
 Synthesis
 =========
 
-The block is synthesized whole, at full size, by the stock OpenROAD flow for ASAP7. Yosys reads the RTL through its slang front end, the RAM wrappers place ASAP7 fakeram and fakeregfile macros for every array over 4,096 bits, and OpenSTA then times the gate netlist at the slow corner before placement.
+The block is synthesized whole, at full size, by the stock OpenROAD flow for ASAP7. Yosys reads the RTL through its slang front end and keeps one module per instance, the RAM wrappers place ASAP7 fakeram and fakeregfile macros for every array over 4,096 bits, and OpenSTA then times the gate netlist at the slow corner before placement.
 
 Running it
 ==========
@@ -20,11 +20,17 @@ The target runs the flow's ``synth`` step in ``build/syn`` with the configuratio
    * - File
      - Contents
    * - ``build/syn/report.txt``
-     - Cell count, macros by kind and unit, worst and total negative setup slack, failing endpoints by unit with the five worst paths of each, and the worst 20 paths grouped by the unit of their endpoint
+     - Cell count, cells and registers by unit, macros by kind and unit, worst and total negative setup slack, failing endpoints by unit with the five worst paths of each, and the worst 20 paths grouped by the unit of their endpoint
    * - ``build/syn/report_paths.txt``
      - The same 20 paths in full, cell by cell
    * - ``build/syn/logs/asap7/bsp_ep/base/1_2_yosys.log``
      - The Yosys log, with the memory table that the flow checks
+
+To find where the logic is before you start a full run, run::
+
+   make synth-stat
+
+It runs a generic Yosys pass (``syn/stat.tcl``) that stops before technology mapping and then ``scripts/synth_stat.py``, which prints bit-level cells, flop bits, inferred memory bits and macros for each unit, the 25 largest modules and every inferred memory. The results are in ``build/syn-stat/stat.txt``. Cells here are Yosys gates (``$_AND_``, ``$_MUX_`` and so on) and single-bit flops, so they outnumber the cells of the mapped netlist.
 
 The following variables can be set on the make command line:
 
@@ -44,11 +50,146 @@ The following variables can be set on the make command line:
    * - ``SYN_UNITS``
      - empty
      - Units to synthesize one at a time, each as the top (for example ``"wr regs"``), with results in ``build/syn/<unit>``
+   * - ``SYN_WORK``
+     - ``build/syn``
+     - Folder of the flow's results
+   * - ``STAT_WORK``
+     - ``build/syn-stat``
+     - Folder of ``make synth-stat``
+   * - ``STAT_DEFINES``
+     - empty
+     - Extra defines for ``make synth-stat``, for example ``-DBSP_SMALL``
    * - ``REPORT_PATHS``
      - 20
      - Number of paths in the report (environment variable of the script)
 
 Set ``TMPDIR=/tmp`` if you call the flow yourself, because ABC hangs when the temporary folder has a long name. The Makefile sets it.
+
+Logic by unit
+=============
+
+The table gives the generic pass of ``make synth-stat`` on the full-size RTL, before the restructuring described below it. It took 70 minutes and 4.9 GB on a shared machine. Most of the time went to Yosys ``opt_expr`` and ``opt_clean``, which scale with the cell count, so the size of bsp_queue and bsp_sched also sets the run time of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 10
+
+   * - Unit
+     - Cells
+     - Flop bits
+     - Memory bits in flops
+     - Macros
+   * - bsp_queue
+     - 429,795
+     - 40,685
+     - 2,018
+     - 84
+   * - bsp_sched
+     - 288,694
+     - 25,990
+     - 1,596
+     - 10
+   * - bsp_xlat
+     - 184,442
+     - 26,077
+     - 8,800
+     - 16
+   * - bsp_cpl
+     - 169,984
+     - 49,464
+     - 40,920
+     - 88
+   * - bsp_msix
+     - 142,204
+     - 8,037
+     - 2,192
+     - 24
+   * - bsp_func
+     - 78,519
+     - 9,604
+     - 1,984
+     - 0
+   * - bsp_wr
+     - 38,391
+     - 7,760
+     - 5,603
+     - 4
+   * - bsp_regs
+     - 5,612
+     - 2,072
+     - 1,688
+     - 0
+   * - Total
+     - 1,337,647
+     - 169,689
+     - 64,801
+     - 226
+
+The largest single modules were these. Each row counts the module's own cells without its submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 12 46
+
+   * - Module
+     - Cells
+     - Flop bits
+     - What is large
+   * - bsp_queue_state
+     - 206,960
+     - 16,869
+     - Per-queue flags kept as 1,024-bit vectors, with 47 muxes and 15 ANDs of 1,024 bits
+   * - bsp_msix
+     - 123,491
+     - 5,720
+     - Pending and mask vectors of 64 x 16 bits, with 19 muxes and 17 ORs of 1,024 bits
+   * - bsp_sched_quota
+     - 95,362
+     - 3,596
+     - Tag and line counters per function, 15,778 adder bits
+   * - bsp_queue_track
+     - 73,132
+     - 6,268
+     - Four muxes of 4,096 bits and eleven of 512 bits
+   * - bsp_cpl_tags
+     - 62,558
+     - 12,544
+     - The 6,144-bit and 4,864-bit tag tables with several ports, then inferred as memories
+   * - bsp_xlat_leaf
+     - 55,246
+     - 2,446
+     - Per-function entry counts, each updated by a chain of eight subtractions
+   * - bsp_func
+     - 54,955
+     - 7,576
+     - Fault status set by nine sources in one cycle, and the aperture table
+   * - bsp_sched_drr (each of two)
+     - 47,025
+     - 1,352
+     - Deficit counters per function, 9,030 adder bits
+   * - bsp_xlat_assoc (each of two)
+     - 36,483
+     - 2,182
+     - 64-entry key compare, range compare for invalidation and the fill's entry count
+
+The following changes were made in bsp_xlat after this pass. The figures are bit-level cells of the module alone from the same generic pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Module
+     - Change
+     - Before
+     - After
+   * - bsp_xlat_leaf
+     - Removed ways are decoded to their functions and counted first, so each function's count takes one add and one subtract
+     - 55,286
+     - 26,934
+   * - bsp_xlat_assoc
+     - A coarse entry is compared for invalidation as the span of fine tags it covers, so one pair of comparators serves both kinds
+     - 41,860
+     - 39,300
 
 RAM macros
 ==========
@@ -90,7 +231,7 @@ RAM macros
    * - ``fakeregfile_128x64``
      - 1R 1W
      - 128 x 64
-     - 64 in bsp_queue, 24 in bsp_msix, 22 in bsp_cpl, 16 in bsp_xlat, 6 in bsp_sched
+     - 64 in bsp_queue, 24 in bsp_msix, 24 in bsp_cpl, 16 in bsp_xlat, 6 in bsp_sched
    * - ``fakeregfile_64x64``
      - 1R 1W
      - 64 x 64
@@ -100,7 +241,7 @@ RAM macros
      - 32 x 46
      - not used
 
-The table gives the count of each macro in the full design, 224 in all. Note that picking by spare bits instead would give 608 macros, most of them 32 x 46 register files with read muxes up to 46 rows deep.
+The table gives the count of each macro in the full design, 226 in all, as ``make synth-stat`` counted them. Note that picking by spare bits instead would give 608 macros, most of them 32 x 46 register files with read muxes up to 46 rows deep.
 
 The fakeram macros have one address and no write mask, so a read and a write can never share a cycle. The fakeregfile macros are driven with every mask bit set. Simulation uses the models in ``rtl/macros`` (``rtl/macros.f``), which return the read data one cycle after the address, as the wrappers do in flip-flops.
 
@@ -146,31 +287,111 @@ The reset ``rst_ni`` has a false path. It is asserted asynchronously, and its re
 Results
 =======
 
-The full-size run did not finish. It was stopped after 61 minutes, with ABC still mapping the 28th of several hundred kept modules. The units were then synthesized one at a time from the same configuration and constraints, each unit as the top, with the flow arguments that ``make synth SYN_UNITS="wr regs"`` passes and a snapshot of the RTL as ``BSP_FILE_LIST``. Each unit port then carries the port budgets of the constraint table, so paths between units are not timed. The figures come from ``scripts/synth_report.sh`` on each unit netlist, and ``bsp_wr`` was synthesized before the wrappers picked kinds by footprint.
+Full size
+---------
+
+``make synth`` has not yet produced a full-size netlist, so no full-size cell count or slack exists. The last run used the flow arguments of ``make synth`` on a snapshot of the tree, with the default memory limit of 4,096 bits. It passed the flow's memory check, because the tag tables of bsp_cpl_tags are now flop arrays. Yosys read the design in 1 minute, reached the memory check after 10 minutes and began ABC after 35 minutes. ABC maps the kept modules one at a time in name order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 15 20 15 15
+   :widths: 60 40
+
+   * - Module
+     - Time in ABC (minutes)
+   * - Every module before bsp_func, all of bsp_cpl among them
+     - 13
+   * - bsp_func
+     - 5
+   * - bsp_msix
+     - 2
+   * - bsp_msix_msg (85,725 gates into ABC)
+     - 52
+   * - bsp_msix_table
+     - 1
+   * - bsp_queue_fetch
+     - 2
+   * - bsp_queue_flags
+     - 10
+   * - bsp_queue_op
+     - 4
+   * - bsp_queue_state
+     - 2
+   * - bsp_queue_track
+     - still running when last checked
+
+At that check the run had taken 130 minutes, and bsp_sched, bsp_wr and bsp_xlat were still ahead of it. bsp_msix_msg checks all 16 of its message slots against the 1,024-bit vector mask and the 64-bit enable, mask and epoch vectors in every cycle, which gives 16 muxes of 1,024 inputs.
+
+The run time is set by the size of the logic. Two flow settings would shorten it. ``ABC_AREA=1`` replaces the five-pass speed script of ABC with one mapping pass, and ``SYNTH_MINIMUM_KEEP_SIZE`` flattens small modules. Neither is used, because neither makes the logic smaller.
+
+Units
+-----
+
+Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>`` from the live tree, with the unit as the top. Each unit port then carries the port budgets of the constraint table, so paths between units are not timed, and paths through a port are timed against a 600 ps budget on the other side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 10 16 14 14 20
 
    * - Unit
      - Cells
      - Macros
      - Worst setup slack (ps)
      - Failing endpoints
-     - Synthesis time
-   * - ``bsp_wr``
-     - 64259
+     - Yosys time
+     - Worst path
+   * - bsp_xlat
+     - 204,226
+     - 16
+     - 74
+     - 0
+     - 12:58 min
+     - ``u_walk`` group FIFO to ``req_ready_o`` (port)
+   * - bsp_func
+     - 85,924
+     - 0
+     - 162
+     - 0
+     - 8:00 min
+     - ``reg_req_i`` (port) to a fault log entry
+   * - bsp_wr
+     - 68,411
      - 4
-     - 493
+     - 534
      - 0
-     - 2:42.88 min
-   * - ``bsp_regs``
-     - 12600
+     - 3:14 min
+     - ``func_teardown_i`` (port) to ``wr_hdr_valid_o`` (port)
+   * - bsp_regs
+     - 12,701
      - 0
-     - 559
+     - 594
      - 0
-     - 1:07.53 min
+     - 0:31 min
+     - ``cq_i`` (port) to a register
 
-Every run needed ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, because ``bsp_cpl_tags`` holds a 6,144-bit and a 4,864-bit array in flip-flops outside the RAM wrappers and the flow refuses both. ``make synth`` fails at that check until the arrays move behind the wrappers or are split below 4,096 bits.
+In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
 
-The following were not run to the end: the full design, ``bsp_queue`` (stopped after 49 minutes in ABC on ``bsp_queue_state``), ``bsp_sched`` (stopped in ABC), ``bsp_msix`` and ``bsp_func`` (stopped in ABC on the unit top module), and ``bsp_xlat`` and ``bsp_cpl`` (not started). Also not run are timing at the fast corner and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built.
+The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Path
+     - Before
+     - Change
+   * - bsp_xlat_assoc fill, from the fill key to the entry RAM write
+     - +36 ps, 40 levels, worst of bsp_xlat
+     - The own-entry count is taken while the fill is classified and corrected for the one write in between, and the cap is read then. The path is no longer among the 4,000 worst of bsp_xlat.
+   * - bsp_func_log loss count, from the register request to ``overflow_q``
+     - -122 ps, 34 failing endpoints, worst of bsp_func
+     - The new faults are ranked twice, for a log with and without a pop in the same cycle, and every saturated sum of the count and a possible number of lost faults is formed ahead. The late pop decode then only selects.
+
+Timing exceptions
+-----------------
+
+The constraints carry one exception, the false path from ``rst_ni``. Its reason is given under Constraints. No path is relaxed, and the clock is the specified 2,083 ps.
+
+Not run
+-------
+
+The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched, bsp_msix and bsp_cpl as units after their current restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The ``make synth-stat`` figures predate the restructuring of bsp_queue, bsp_sched, bsp_msix and bsp_cpl that is in progress.

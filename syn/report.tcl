@@ -73,6 +73,30 @@ proc write_synth_report {file path_count} {
   }
   puts $out "Cells: $cell_count (standard cells and macros), of which $macro_total macros"
   puts $out ""
+
+  # Count cells and registers by unit
+  set unit_cells [dict create]
+  set unit_registers [dict create]
+  foreach cell [get_cells -hierarchical *] {
+    if {![get_property $cell is_hierarchical]} {
+      dict incr unit_cells [name_unit [get_full_name $cell]]
+    }
+  }
+  foreach cell [all_registers -cells] {
+    if {![string match fake* [get_property [get_lib_cells -of_objects $cell] name]]} {
+      dict incr unit_registers [name_unit [get_full_name $cell]]
+    }
+  }
+  puts $out "Cells by unit"
+  puts $out [format "  %-10s %9s %10s" unit cells registers]
+  foreach unit [lsort [dict keys $unit_cells]] {
+    set registers 0
+    if {[dict exists $unit_registers $unit]} {
+      set registers [dict get $unit_registers $unit]
+    }
+    puts $out [format "  %-10s %9d %10d" $unit [dict get $unit_cells $unit] $registers]
+  }
+  puts $out ""
   puts $out "Macros"
   puts $out [format "  %-22s %6s  %s" macro count units]
   foreach master [lsort [dict keys $macro_count]] {

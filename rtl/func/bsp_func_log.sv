@@ -51,27 +51,48 @@ module bsp_func_log
   logic [RankW-1:0]    pushed;
   logic [RankW-1:0]    lost;
   entry_t              entry [NumFaultSrc];
+  logic [OverflowW-1:0] overflow_plus [1 << RankW];
+  logic [CountW:0]     free_if [2];
+  logic [NumFaultSrc-1:0] accept_if [2];
+  logic [RankW-1:0]    pushed_if [2];
+  logic [RankW-1:0]    lost_if [2];
   logic                unused_addr_bits;
 
   assign pop = pop_i && (count_q != '0);
 
-  // Rank the new faults in source order and place as many as fit
+  // Rank the new faults in source order and place as many as fit. The ranking is made for a
+  // log with and without a pop in this cycle, because the pop decodes late from the register bus.
   always_comb begin
-    free = (CountW + 1)'(FaultLogDepth) - (CountW + 1)'(count_q) + (CountW + 1)'(pop);
+    for (int p = 0; p < 2; p++) begin
+      logic [RankW-1:0] ahead;
+      free_if[p] = (CountW + 1)'(FaultLogDepth) - (CountW + 1)'(count_q) + (CountW + 1)'(p);
+      ahead = '0;
+      pushed_if[p] = '0;
+      for (int s = 0; s < NumFaultSrc; s++) begin
+        accept_if[p][s] = event_valid_i[s] && ((CountW + 1)'(ahead) < free_if[p]);
+        ahead = ahead + RankW'(event_valid_i[s]);
+        pushed_if[p] = pushed_if[p] + RankW'(accept_if[p][s]);
+      end
+      lost_if[p] = ahead - pushed_if[p];
+    end
+  end
+
+  always_comb begin
     offered = '0;
-    pushed = '0;
     for (int s = 0; s < NumFaultSrc; s++) begin
-      accept[s] = event_valid_i[s] && ((CountW + 1)'(offered) < free);
       slot[s] = head_q + PtrW'(count_q) + PtrW'(offered);
       offered = offered + RankW'(event_valid_i[s]);
-      pushed = pushed + RankW'(accept[s]);
       entry[s].func = LogFuncW'(event_i[s].func);
       entry[s].qnum = LogQueueW'(event_i[s].qnum);
       entry[s].kind = event_i[s].kind;
       entry[s].addr = event_i[s].addr[LogAddrW-1:0];
     end
-    lost = offered - pushed;
   end
+
+  assign free = free_if[pop];
+  assign accept = accept_if[pop];
+  assign pushed = pushed_if[pop];
+  assign lost = lost_if[pop];
 
   always_comb begin
     unused_addr_bits = 1'b0;
@@ -87,6 +108,15 @@ module bsp_func_log
     end
   end
 
+  // Add every possible loss count ahead, so only a select follows the ranking
+  always_comb begin
+    for (int k = 0; k < (1 << RankW); k++) begin
+      logic [OverflowW:0] sum;
+      sum = {1'b0, overflow_q} + (OverflowW + 1)'(k);
+      overflow_plus[k] = sum[OverflowW] ? '1 : sum[OverflowW-1:0];
+    end
+  end
+
   // Advance pointers and count what was lost
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,8 +128,7 @@ module bsp_func_log
       count_q <= count_q - CountW'(pop) + CountW'(pushed);
 
       if (overflow_clear_i) overflow_q <= OverflowW'(lost);
-      else if (overflow_q > ~OverflowW'(lost)) overflow_q <= '1;
-      else overflow_q <= overflow_q + OverflowW'(lost);
+      else overflow_q <= pop ? overflow_plus[lost_if[1]] : overflow_plus[lost_if[0]];
     end
   end
 

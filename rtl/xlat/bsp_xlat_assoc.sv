@@ -60,6 +60,8 @@ module bsp_xlat_assoc
   logic f2_valid_q, f2_stale_q;
   assoc_fill_t f2_fill_q;
   entry_mask_t f2_present_q, f2_own_q, f2_free_q;
+  logic [CountW-1:0] f2_own_count_q;
+  cap_t f2_cap_q;
   logic last_valid_q;
   index_t last_index_q;
   assoc_key_t last_key_q;
@@ -70,7 +72,7 @@ module bsp_xlat_assoc
   entry_mask_t present, own, free;
   entry_mask_t own_now, free_now, clear_hits, write_mask, after_pointer;
   logic present_now, drop, at_cap, write;
-  logic [CountW-1:0] own_count;
+  logic [CountW-1:0] own_count, classify_count;
   index_t victim, own_pick, own_pick_after, free_pick, fine_pick, coarse_pick, hit_pick;
   logic own_after_any;
 
@@ -164,6 +166,8 @@ module bsp_xlat_assoc
       f2_present_q <= '0;
       f2_own_q <= '0;
       f2_free_q <= '0;
+      f2_own_count_q <= '0;
+      f2_cap_q <= '0;
     end else begin
       f2_valid_q <= fill_valid_i;
       f2_stale_q <= clear_i && scope_i.mask[fill_key.func];
@@ -171,6 +175,8 @@ module bsp_xlat_assoc
       f2_present_q <= present;
       f2_own_q <= own;
       f2_free_q <= free;
+      f2_own_count_q <= classify_count;
+      f2_cap_q <= cap_i[fill_key.func];
     end
   end
 
@@ -186,10 +192,16 @@ module bsp_xlat_assoc
     end
   end
 
+  // Count own entries while classifying and correct the count for the write made since. A count
+  // of all entries after that write would not fit the cycle together with the victim choice.
   always_comb begin
-    own_count = '0;
-    for (int unsigned e = 0; e < Entries; e++) own_count += CountW'(own_now[e]);
+    classify_count = '0;
+    for (int unsigned e = 0; e < Entries; e++) classify_count += CountW'(own[e]);
   end
+
+  assign own_count = f2_own_count_q
+                   - CountW'(last_valid_q && f2_own_q[last_index_q])
+                   + CountW'(last_valid_q && last_key_q.func == f2_key.func);
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) after_pointer[e] = index_t'(e) >= pointer_q;
@@ -208,7 +220,7 @@ module bsp_xlat_assoc
   end
 
   // Choose the victim; a function at its cap replaces one of its own entries
-  assign at_cap = cap_i[f2_key.func] != '0 && own_count >= CountW'(cap_i[f2_key.func]);
+  assign at_cap = f2_cap_q != '0 && own_count >= CountW'(f2_cap_q);
   assign drop = f2_stale_q || (clear_i && scope_i.mask[f2_key.func])
              || epoch_i[f2_key.func] != f2_fill_q.epoch;
   assign write = f2_valid_q && !drop && !present_now && (!at_cap || own_now != '0);
@@ -264,6 +276,7 @@ module bsp_xlat_assoc
   `BSP_ASSERT(AssocNoStaleFill, write |-> !f2_stale_q && epoch_i[f2_key.func] == f2_fill_q.epoch)
   `BSP_ASSERT(AssocCapKept, write && at_cap |-> own_now[victim])
   `BSP_ASSERT(AssocOneKey, fill_valid_i |-> $countones(present) <= 1)
+  `BSP_ASSERT(AssocOwnCount, f2_valid_q |-> own_count == CountW'($countones(own_now)))
 `endif
 
 endmodule

@@ -27,12 +27,16 @@ module bsp_xlat_leaf
     input cap_t [NumFunc-1:0] cap_i
 );
 
+  localparam int unsigned RemovedW = $clog2(Leaf4kWays + 1);
+
   typedef logic [Leaf4kWays-1:0] way_mask_t;
   typedef logic [WayW-1:0] way_t;
 
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] valid_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_d;
+  logic [NumFunc-1:0][Leaf4kWays-1:0] removed_by_func;
+  logic [NumFunc-1:0][RemovedW-1:0] removed_count;
   func_mask_t at_cap_q;
   way_t rotate_q;
 
@@ -187,14 +191,24 @@ module bsp_xlat_leaf
     end
   end
 
-  // Count entries per function
+  // Count entries per function. Removed ways are decoded to their functions and counted per
+  // function first, so each count takes one add instead of a chain of eight.
+  always_comb begin
+    for (int unsigned w = 0; w < Leaf4kWays; w++) begin
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        removed_by_func[f][w] = removed[w] && p3_way_q[w].func == func_t'(f);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
-      count_d[f] = count_q[f];
-      if (added && p3_func_q == func_t'(f)) count_d[f] += 1'b1;
+      removed_count[f] = '0;
       for (int unsigned w = 0; w < Leaf4kWays; w++) begin
-        if (removed[w] && p3_way_q[w].func == func_t'(f)) count_d[f] -= 1'b1;
+        removed_count[f] += RemovedW'(removed_by_func[f][w]);
       end
+      count_d[f] = count_q[f] + LeafCountW'(added && p3_func_q == func_t'(f))
+                 - LeafCountW'(removed_count[f]);
     end
   end
 

@@ -128,16 +128,15 @@ package bsp_xlat_pkg;
     return !range || (page >= first && page <= last);
   endfunction
 
-  // Test an associative entry against an invalidation scope
+  // Test an associative entry against an invalidation scope. A coarse entry is compared as the
+  // span of fine tags it covers, so both kinds share one pair of comparators.
   function automatic logic assoc_in_scope(inv_scope_t scope, func_t func, logic coarse,
                                           logic [AssocTagW-1:0] tag);
+    logic [AssocTagW-1:0] low, high;
     logic overlap;
-    if (coarse) begin
-      overlap = tag[AssocTagW-1:LevelIndexW] >= scope.first[PageW-1:AssocTagW]
-             && tag[AssocTagW-1:LevelIndexW] <= scope.last[PageW-1:AssocTagW];
-    end else begin
-      overlap = tag >= scope.first[PageW-1:LevelIndexW] && tag <= scope.last[PageW-1:LevelIndexW];
-    end
+    low = coarse ? {tag[AssocTagW-1:LevelIndexW], LevelIndexW'(0)} : tag;
+    high = coarse ? {tag[AssocTagW-1:LevelIndexW], {LevelIndexW{1'b1}}} : tag;
+    overlap = high >= scope.first[PageW-1:LevelIndexW] && low <= scope.last[PageW-1:LevelIndexW];
     return scope.mask[func] && (!scope.range || overlap);
   endfunction
 
