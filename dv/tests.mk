@@ -13,10 +13,13 @@ TB_OPT ?= -O1
 # Run every TB_SHARDS-th listed test, starting at TB_SHARD
 TB_SHARDS ?= 1
 TB_SHARD ?= 0
+TB_SVA := $(wildcard $(TB_RTL_ROOT)/formal/sby/sva.f)
+TB_COVERAGE ?=
 TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
   --output-split 20000 --output-split-cfuncs 20000 \
   --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
-  $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/))
+  $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/)) \
+  $(if $(TB_COVERAGE),--coverage-line --coverage-user)
 
 .PHONY: tb-build run
 
@@ -29,17 +32,21 @@ $(TB_F): $(TB_RTL_ROOT)/rtl/bsp_ep.f
 	  grep -q "$$(basename $$p)" $< || echo "$$p"; done); \
 	awk -v extra="$$extra" '{ print } /rtl\/pkg\/bsp_pkg.sv/ && extra != "" { print extra }' $< > $@
 
-$(TB_BIN): $(TB_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv)
-	@echo "Building the testbench in $(TB_DIR)"
+# Bind the SVA forms of the proofs when the tree has them (planted-fault copies do not)
+$(TB_BIN): $(TB_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv) \
+  $(TB_SVA) $(wildcard $(TB_RTL_ROOT)/formal/sby/*_sva.sv)
+	@echo "Building the testbench in $(TB_DIR)$(if $(TB_COVERAGE), with line and cover point coverage)"
+	@$(if $(TB_SVA),echo "Binding the SVA forms of the proofs",echo "Building without the SVA forms of the proofs: no formal/sby/sva.f in $(TB_RTL_ROOT)")
 	@mkdir -p $(TB_DIR)
-	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(TB_SOURCES) \
+	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(if $(TB_SVA),-f $(TB_SVA)) $(TB_SOURCES) \
 	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 tb-build: $(TB_BIN)
 
-# Run every listed test; known issues are reported but do not fail the target
+# Run every listed test; known issues are reported but do not fail the target. A coverage build
+# also writes one data file per test into $(TB_DIR)/coverage
 run: $(TB_BIN)
-	@mkdir -p $(TB_DIR)/logs; \
+	@mkdir -p $(TB_DIR)/logs $(if $(TB_COVERAGE),$(TB_DIR)/coverage); \
 	passed=0; failed=0; known=0; \
 	index=0; \
 	while read -r name test_seed; do \
@@ -48,7 +55,9 @@ run: $(TB_BIN)
 	  [ $$(( (index - 1) % $(TB_SHARDS) )) -eq $(TB_SHARD) ] || continue; \
 	  log=$(TB_DIR)/logs/$$name.$${test_seed:-1}.log; \
 	  echo "Running $$name (seed $${test_seed:-1})"; \
-	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} > $$log 2>&1 < /dev/null; \
+	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} \
+	    $(if $(TB_COVERAGE),+verilator+coverage+file+$(TB_DIR)/coverage/$$name.$${test_seed:-1}.dat) \
+	    > $$log 2>&1 < /dev/null; \
 	  if grep -q "^PASS $$name\$$" $$log; then \
 	    echo "PASS $$name"; passed=$$((passed + 1)); \
 	  else \
