@@ -25,7 +25,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The minimum bypass applies only when the deficit covers the request, and an idle function's deficit rests at one maximum request.
      - ``test_fairness_weights_with_minimums``
-     - reads pass; writes fail (``test_fairness_writes``), known issue
+     - passes, reads and writes (``test_fairness_writes``, 2.01%)
    * - R3
      - A record translated before an invalidation waited for the RQ header channel. The barrier did not ask bsp_queue, completed, and the record then wrote a page the host had already reused. A translated fetch waiting for a tag failed the same way.
      - high
@@ -139,7 +139,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Lines of a function in teardown are freed, and its busy count dropped, without waiting for other functions' AXI writes. Only bursts of that function already sent are waited for.
      - ``test_flr_behind_other_drain``
-     - fix not landed; test fails (793 cycles), known issue
+     - passes (53 cycles)
    * - T2
      - A table walk for a VF, already marked stale by the VF's FLR invalidation, held FLR done until its host read returned, about one round trip past the limit.
      - high

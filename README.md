@@ -46,6 +46,7 @@ that cover them are in `doc/design_review.rst`. Software sees the block through 
 | `make test` | Unit testbenches and the top-level testbench against the reference model |
 | `make model` | Murphi models of the tag lifecycle and the invalidation pipeline (needs `rumur`) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner |
+| `make synth-stat` | Cells and flop bits per unit from a generic Yosys pass |
 
 The test command used by CI is `make test`, after `make lint` and `make elab`.
 
@@ -63,15 +64,16 @@ known-issues list below.
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
 | 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,425 and 1,403 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
-| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | misses (weight-4 functions get about 4.2 times their share) | `test_fairness_writes` |
+| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | 2.01% worst deviation | `test_fairness_writes` |
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.3% D2H | `test_throughput_weight_one` |
 | Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
 | FLR done with a stale table walk in flight | within 600 cycles | 612 cycles | `test_flr_stale_walk` |
+| FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 53 cycles | `test_flr_behind_other_drain` |
 
-Synthesis (`make synth`) has not produced a full-size netlist yet. Run unit by unit from the same configuration
-and constraints, bsp_wr (64,259 cells, 4 macros) has +493 ps and bsp_regs (12,600 cells) +559 ps of setup slack at
-the slow corner before placement. The other units did not finish synthesis in the time given to them. The details
-are in `doc/synthesis.rst`.
+Synthesis (`make synth`) has not produced a full-size netlist yet. A generic Yosys pass (`make synth-stat`) counts
+1,337,647 bit-level cells and 169,689 flop bits. Run alone from the same configuration and constraints, bsp_xlat
+(204,226 cells) has +74 ps, bsp_func (85,924) +162 ps, bsp_wr (68,411) +534 ps and bsp_regs (12,701) +594 ps of setup
+slack at the slow corner before placement. The details are in `doc/synthesis.rst`.
 
 ## Verification
 
@@ -79,7 +81,8 @@ The top-level testbench (dv/tb, dv/tests) drives bsp_ep through bus-functional m
 the sideband and an AXI4 memory with random backpressure. The host model splits completions at the 64-byte RCB,
 reorders them across tags and injects UR, CA, poison and drops. A transaction-level reference model
 (dv/model/bsp_ref_pkg.sv), written from `doc/interface.rst`, predicts memory bytes, records, interrupts and faults.
-bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions are on in every run.
+bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions are on in every run, and the
+concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound into the top-level testbench.
 
 | Check | Command | In CI | Result |
 | --- | --- | --- | --- |
@@ -87,27 +90,26 @@ bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions
 | Elaboration | `make elab` | yes | clean |
 | Unit and top-level tests | `make test` | yes | all pass except the known issues below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| SymbiYosys proofs | `make formal` | no, about 45 minutes | barrier unbounded; tag, line and stale-walk properties bounded (depths in formal/sby/README.rst) |
+| SymbiYosys proofs | `make formal` | no, about 45 minutes | barrier unbounded; tag, line and stale-walk properties bounded (depths and the run they come from in formal/sby/README.rst) |
 | Planted faults | `make mutants` | no | 30 drawn in dv/mutants.tsv, none run yet |
 | Synthesis | `make synth` | no | see above |
 
 ## Known issues
 
-- The write DRR misses its weighted shares (`test_fairness_writes`, `test_fairness_mixed`). A deficit that a record
-  charge takes below zero compares as a large unsigned value, so the function keeps being picked.
-  Giving each deficit a signed element type fixes it (2.01% in `test_fairness_writes`), but the changed schedule
-  makes seed 2 of `test_backpressure_random` fire the WCountMatchesLen assertion in bsp_cpl_drain, so the drain has a
-  latent fault that the current schedule does not reach. The fix waits for that fault to be found.
+- Writes miss their weighted shares when reads and writes run together (`test_fairness_mixed`), because some
+  D2H queues hold no descriptors for whole windows. Writes alone pass (`test_fairness_writes`).
 - A table walk stale-marked by an FLR's invalidation still holds FLR done until its host read returns, 612 cycles
-  in `test_flr_stale_walk`. An FLR while other functions fill the completion buffer under AXI backpressure can
-  also exceed 600 cycles, because the drain is in order (793 cycles in `test_flr_behind_other_drain`).
-- `test_flr_share` sees a VF start an AXI access after its teardown began, `test_fault_log_fields` sees an
-  FK_GATE_DROP entry with queue 0 where the model expects the descriptor's queue, and FLR of all 63 VFs under PF
-  traffic fires an RQ handshake assertion in bsp_sched_rq (`test_flr_all_vfs_pf_traffic`). None is analysed yet.
-- With every 4 KiB copy on a new page, 64 functions reach 20.8% H2D and 8.1% D2H
-  (`test_throughput_translation_misses`). Walks reread the upper levels and nearly every page needs its own leaf walk.
+  in `test_flr_stale_walk`.
+- During an FLR, other functions keep 99.0% of their read share but only 0% to 93.5% of their write share
+  (`test_flr_share`), from the same descriptor starvation. Before the write DRR fix the test also saw the VF start an
+  AXI read after its teardown began.
+- `test_fault_log_fields` sees an FK_GATE_DROP entry with queue 0 where the model expects the descriptor's queue, and
+  FLR of all 63 VFs under PF traffic fires an RQ handshake assertion in bsp_sched_rq (`test_flr_all_vfs_pf_traffic`).
+- With every 4 KiB copy on a new page, 64 functions reach 20.9% H2D and 7.2% D2H
+  (`test_throughput_translation_misses`, which also finds 28 queues with no record 100,000 cycles after their
+  doorbells). Walks reread the upper levels and nearly every page needs its own leaf walk.
 - Coverage is not collected, and formal and mutant runs are not yet part of CI.
-- The full-size design has not been synthesized or timed. Only bsp_wr and bsp_regs were timed alone (positive
-  slack). bsp_cpl_tags keeps two flop arrays of 6,144 and 4,864 bits outside the RAM wrappers, which the flow refuses
-  without raising its memory limit. bsp_cpl_drain is still past 600 lines of logic.
+- The full-size design has not been synthesized or timed. A first full-size run of `make synth` was stopped after
+  130 minutes in ABC (bsp_msix_msg took 52 minutes, bsp_queue_track was still running). Only bsp_xlat, bsp_func,
+  bsp_wr and bsp_regs were timed alone (positive slack).
 - A single queue keeps one descriptor fetch outstanding, so one function alone on one queue does not reach full rate.
