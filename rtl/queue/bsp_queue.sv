@@ -81,6 +81,7 @@ module bsp_queue
   link_op_t   link_op;
   func_mask_t fetch_room;
   logic [NumFunc-1:0][DescCountW-1:0] fetch_cap, fetch_limit, slot_avail;
+  logic [NumFunc-1:0][SlotCountW-1:0] slot_allow;
 
   // Keep each fetch within the function's read request size (128 bytes is four descriptors)
   always_comb begin
@@ -142,6 +143,7 @@ module bsp_queue
       .func_scrub_i,
       .fetch_room_i    (fetch_room),
       .fetch_cap_i     (fetch_limit),
+      .fetch_allow_i   (slot_allow),
       .fetch_ready_i   (fetch_ready),
       .fetch_op_valid_o(fetch_op_valid),
       .fetch_op_o      (fetch_op),
@@ -183,6 +185,7 @@ module bsp_queue
       .alloc_slot_o     (alloc_slot),
       .alloc_take_i     (alloc_take),
       .avail_o          (slot_avail),
+      .allow_o          (slot_allow),
       .busy_o           (slot_busy)
   );
 

@@ -30,6 +30,7 @@ module bsp_queue_op
 
     // Fetch, link and retirement operands
     input logic    [DescCountW-1:0] fetch_cap_i,
+    input logic    [SlotCountW-1:0] fetch_share_i,
     input logic                     link_has_slot_i,
     input slot_t                    link_first_i,
     input slot_t                    link_last_i,
@@ -57,7 +58,12 @@ module bsp_queue_op
     output logic                         clear_nonempty_o
 );
 
+  localparam int unsigned HeldW = SlotCountW + 1;
+
   ring_index_t mask;
+  ring_index_t ahead;
+  logic [HeldW-1:0] held;
+  logic [DescCountW-1:0] align_count, ahead_count, share_count, first_min, second_min;
 
   // Merge a register write into the current word
   function automatic logic [63:0] merge_bytes(logic [63:0] old, logic [63:0] wdata,
@@ -70,6 +76,24 @@ module bsp_queue_op
   endfunction
 
   assign mask = ring_mask(log2_i);
+
+  // Size a fetch as the least of the aligned group, the new descriptors, the function's room and
+  // the queue's share of the function's slots, comparing in pairs. A queue never holds more than
+  // a function's slots plus one fetch group, so the held count is taken on the low bits only.
+  always_comb begin
+    held = HeldW'(state_i.fetch - state_i.head) & HeldW'(mask);
+    ahead = (tail_i - state_i.fetch) & mask;
+    align_count = DescCountW'(FetchMaxDesc - 32'(state_i.fetch[2:0]));
+    ahead_count = (ahead < RingIndexW'(FetchMaxDesc)) ? DescCountW'(ahead)
+                                                      : DescCountW'(FetchMaxDesc);
+    if (held >= HeldW'(fetch_share_i)) share_count = '0;
+    else if (HeldW'(fetch_share_i) - held < HeldW'(FetchMaxDesc)) begin
+      share_count = DescCountW'(HeldW'(fetch_share_i) - held);
+    end else share_count = DescCountW'(FetchMaxDesc);
+    first_min  = (align_count < ahead_count) ? align_count : ahead_count;
+    second_min = (fetch_cap_i < share_count) ? fetch_cap_i : share_count;
+  end
+
   assign enable_rise_o = merged_o[QcEnableBit] && !enable_i;
 
   // Run the operation
@@ -134,11 +158,8 @@ module bsp_queue_op
         end
 
         QOP_FETCH: begin
-          fetch_ahead_o = (tail_i - state_i.fetch) & mask;
-          fetch_count_o = DescCountW'(FetchMaxDesc - 32'(state_i.fetch[2:0]));
-          if (fetch_ahead_o < RingIndexW'(fetch_count_o))
-            fetch_count_o = DescCountW'(fetch_ahead_o);
-          if (fetch_cap_i < fetch_count_o) fetch_count_o = fetch_cap_i;
+          fetch_ahead_o = ahead;
+          fetch_count_o = (first_min < second_min) ? first_min : second_min;
           state_o.fetch = (state_i.fetch + RingIndexW'(fetch_count_o)) & mask;
           write_o = fetch_count_o != '0;
         end
@@ -191,10 +212,16 @@ module bsp_queue_op
   end
 
 `ifndef SYNTHESIS
+  `BSP_ASSERT(
+      QueueOpHeldBound,
+      valid_i && op_i == QOP_FETCH |-> (RingIndexW'(state_i.fetch - state_i.head) & mask) < RingIndexW'(2 ** HeldW))
   `BSP_ASSERT(QueueOpOneListUpdate, !(set_first_o && set_linked_o))
   `BSP_ASSERT(QueueOpFetchInRing,
               valid_i && op_i == QOP_FETCH |-> RingIndexW'(fetch_count_o) <= fetch_ahead_o)
   `BSP_ASSERT(QueueOpFetchCap, valid_i && op_i == QOP_FETCH |-> fetch_count_o <= fetch_cap_i)
+  `BSP_ASSERT(
+      QueueOpFetchShare,
+      valid_i && op_i == QOP_FETCH && fetch_count_o != '0 |-> held + HeldW'(fetch_count_o) <= HeldW'(fetch_share_i))
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module bsp_queue_slots
 
     // Room per function
     output logic       [NumFunc-1:0][DescCountW-1:0] avail_o,
+    output logic       [NumFunc-1:0][SlotCountW-1:0] allow_o,
     output func_mask_t                               busy_o
 );
 
@@ -182,11 +183,13 @@ module bsp_queue_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_o <= '0;
+      allow_o <= '0;
       busy_o  <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
         avail_o[f] <= (room[f] > (SlotCountW + 1)'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)
                                                                  : DescCountW'(room[f]);
+        allow_o[f] <= SlotCountW'({1'b0, used_q[f]} + room[f]);
         busy_o[f] <= used_q[f] != '0;
       end
     end
@@ -201,6 +204,9 @@ module bsp_queue_slots
   `BSP_ASSERT(SlotNoUnderflow, apply && !apply_add |-> used_old >= SlotCountW'(apply_count))
   `BSP_ASSERT(SlotUnreserveRoom, unreserve_valid_i |-> unreserve_room)
   `BSP_ASSERT(SlotFreeRoom, free_valid_i |-> free_room)
+  for (genvar f = 0; f < NumFunc; f++) begin : g_assert
+    `BSP_ASSERT(SlotAllowBound, allow_o[f] <= SlotCountW'(SlotMaxPerFunc))
+  end
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module bsp_queue_state
     // Fetch issue
     input  func_mask_t                               fetch_room_i,
     input  logic       [NumFunc-1:0][DescCountW-1:0] fetch_cap_i,
+    input  logic       [NumFunc-1:0][SlotCountW-1:0] fetch_allow_i,
     input  logic                                     fetch_ready_i,
     output logic                                     fetch_op_valid_o,
     output fetch_op_t                                fetch_op_o,
@@ -58,6 +59,8 @@ module bsp_queue_state
 );
 
   localparam int unsigned QstateW = $bits(qstate_t);
+  localparam int unsigned LowW = SlotW / 2;
+  localparam int unsigned HighW = SlotW - LowW;
   localparam logic [15:0] QueueRegEnd = FnQueueBase + 16'(NumQueue / NumFunc * FnQueueStride);
   localparam logic [15:0] DoorbellEnd = FnDoorbellBase + 16'(QueuesPerFunc * FnDoorbellStride);
 
@@ -68,6 +71,15 @@ module bsp_queue_state
     RS_ACK
   } reg_state_e;
 
+  // Decode a slot number in two halves, so every slot takes one AND of two predecoded lines
+  function automatic logic [NumSlot-1:0] decode_slot(slot_t slot);
+    logic [2**LowW-1:0] low;
+    logic [2**HighW-1:0] high;
+    for (int i = 0; i < 2 ** LowW; i++) low[i] = (slot[LowW-1:0] == LowW'(i));
+    for (int j = 0; j < 2 ** HighW; j++) high[j] = (slot[SlotW-1:LowW] == HighW'(j));
+    for (int s = 0; s < NumSlot; s++) decode_slot[s] = high[s/(2**LowW)] && low[s%(2**LowW)];
+  endfunction
+
   // Per-queue flags
   logic [NumQueue-1:0] valid, tail_valid, enable, halted, stopped;
   logic [NumQueue-1:0] pending, fetching, nonempty, restart, bme_halt;
@@ -77,6 +89,8 @@ module bsp_queue_state
 
   // Per-slot list flops
   logic [NumSlot-1:0] first_q, linked_q;
+  logic [NumSlot-1:0] alloc_hit, chain_hit, pop_hit, set_linked_hit, set_first_hit;
+  logic pop;
 
   // Register front end
   reg_state_e reg_state_q;
@@ -105,6 +119,7 @@ module bsp_queue_state
   ret_op_t b_ret_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DescCountW-1:0] b_cap_q;
+  logic [SlotCountW-1:0] pick_share, b_share_q;
   logic [1:0] fetch_cooldown_q;
   logic pick_valid, pick_taken;
   qid_t pick_qid;
@@ -223,9 +238,12 @@ module bsp_queue_state
       .clk_i,
       .rst_ni,
       .eligible_i(eligible),
+      .active_i  (eligible | fetching | nonempty),
       .func_ok_i (func_ok),
+      .allow_i   (fetch_allow_i),
       .valid_o   (pick_valid),
       .qid_o     (pick_qid),
+      .share_o   (pick_share),
       .taken_i   (pick_taken)
   );
 
@@ -281,15 +299,17 @@ module bsp_queue_state
       b_link_q <= '0;
       b_ret_q <= '0;
       b_cap_q <= '0;
+      b_share_q <= '0;
       fetch_cooldown_q <= '0;
     end else begin
       b_valid_q <= a_fire;
       if (a_fire) begin
-        b_op_q   <= a_op;
-        b_qid_q  <= a_qid;
-        b_link_q <= link_i;
-        b_ret_q  <= ret_i;
-        b_cap_q  <= fetch_cap_i[qid_func(a_qid)];
+        b_op_q    <= a_op;
+        b_qid_q   <= a_qid;
+        b_link_q  <= link_i;
+        b_ret_q   <= ret_i;
+        b_cap_q   <= fetch_cap_i[qid_func(a_qid)];
+        b_share_q <= pick_share;
       end
       if (b_valid_q && b_op_q == QOP_FETCH) fetch_cooldown_q <= 2'd2;
       else if (fetch_cooldown_q != '0) fetch_cooldown_q <= fetch_cooldown_q - 1'b1;
@@ -370,6 +390,7 @@ module bsp_queue_state
       .reg_wdata_i      (reg_q.wdata),
       .reg_wstrb_i      (reg_q.wstrb),
       .fetch_cap_i      (b_cap_q),
+      .fetch_share_i    (b_share_q),
       .link_has_slot_i  (b_link_q.has_slot),
       .link_first_i     (b_link_q.first),
       .link_last_i      (b_link_q.last),
@@ -377,7 +398,7 @@ module bsp_queue_state
       .ret_advance_i    (b_ret_q.advance),
       .ret_halt_i       (b_ret_q.halt),
       .ret_code_i       (b_ret_q.code),
-      .ret_linked_i     (linked_q[b_ret_q.slot]),
+      .ret_linked_i     (|(linked_q & pop_hit)),
       .ret_next_i       (next_rdata),
       .state_o          (st_new),
       .write_o          (b_write),
@@ -437,23 +458,32 @@ module bsp_queue_state
       .restart_grant_i (restart_grant)
   );
 
-  // Update the slot list flops
+  // Update the slot list flops, later rules win
+  assign alloc_hit = decode_slot(alloc_slot_i);
+  assign chain_hit = decode_slot(chain_prev_i);
+  assign pop_hit = decode_slot(b_ret_q.slot);
+  assign set_linked_hit = decode_slot(set_linked_slot);
+  assign set_first_hit = decode_slot(set_first_slot);
+  assign pop = b_valid_q && b_op_q == QOP_RET && b_ret_q.kind == RO_POP;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q  <= '0;
       linked_q <= '0;
     end else begin
-      if (alloc_valid_i) begin
-        first_q[alloc_slot_i]  <= 1'b0;
-        linked_q[alloc_slot_i] <= 1'b0;
+      for (int s = 0; s < NumSlot; s++) begin
+        if (alloc_valid_i && alloc_hit[s]) begin
+          first_q[s]  <= 1'b0;
+          linked_q[s] <= 1'b0;
+        end
+        if (chain_valid_i && chain_hit[s]) linked_q[s] <= 1'b1;
+        if (pop && pop_hit[s]) begin
+          first_q[s]  <= 1'b0;
+          linked_q[s] <= 1'b0;
+        end
+        if (set_linked && set_linked_hit[s]) linked_q[s] <= 1'b1;
+        if (set_first && set_first_hit[s]) first_q[s] <= 1'b1;
       end
-      if (chain_valid_i) linked_q[chain_prev_i] <= 1'b1;
-      if (b_valid_q && b_op_q == QOP_RET && b_ret_q.kind == RO_POP) begin
-        first_q[b_ret_q.slot]  <= 1'b0;
-        linked_q[b_ret_q.slot] <= 1'b0;
-      end
-      if (set_linked) linked_q[set_linked_slot] <= 1'b1;
-      if (set_first) first_q[set_first_slot] <= 1'b1;
     end
   end
 

@@ -241,8 +241,10 @@ module bsp_sched_rq
     end
   end
 
+  // A header already waiting on RQ is never withdrawn, even when its function's teardown
+  // starts meanwhile, because a stream beat must stay until it is taken
   assign sel_any = (sel != '0);
-  assign sel_ok = gate_ok[sel_src];
+  assign sel_ok = gate_ok[sel_src] || lock_q;
   assign rq_hdr_valid_o = sel_any && sel_ok;
   assign rq_hdr_o = hdr[sel_src];
   assign rq_hdr_func_o = gate_info[sel_src].func;
@@ -368,7 +370,9 @@ module bsp_sched_rq
         addr: mem_hdr_addr(hdr[sel_src])
     };
     if (sel[RQ_FETCH]) fault_o.qnum = fetch_i.qnum;
+    if (sel[RQ_RECORD]) fault_o.qnum = rec_hdr_i.qnum;
     if (sel[RQ_READ]) fault_o.qnum = read_i.qnum;
+    if (sel[RQ_WRITE]) fault_o.qnum = wr_hdr_i.qnum;
   end
 
   // Charge records and MSI-X writes that leave
@@ -462,12 +466,12 @@ module bsp_sched_rq
     endcase
   end
 
-  `BSP_ASSERT(RqGateOnEveryHeader, rq_hdr_valid_o && rq_hdr_ready_i |-> gate(
-                                   gate_info[sel_src], func_bme_i, func_teardown_i))
+  `BSP_ASSERT(RqGateOnEveryHeader, rq_hdr_valid_o && !lock_q |-> gate(gate_info[sel_src],
+                                                                      func_bme_i, func_teardown_i))
   `BSP_ASSERT(RqOneSource, $onehot0(sel))
   logic hdr_wait;
   assign hdr_wait = rq_hdr_valid_o && !rq_hdr_ready_i;
-  `BSP_ASSERT(RqHdrStable, hdr_wait |=> (rq_hdr_valid_o && $stable(rq_hdr_o)) || drop)
+  `BSP_ASSERT(RqHdrStable, hdr_wait |=> rq_hdr_valid_o && $stable(rq_hdr_o))
   `BSP_ASSERT_STABLE(RqDataStable, rq_data_valid_o, rq_data_ready_i, rq_data_o)
   `BSP_ASSERT(RqPayRoom, pay_push |-> pay_in_ready)
   `BSP_ASSERT(RqPayLast, rq_data_valid_o |-> source_last == rq_data_last_o)

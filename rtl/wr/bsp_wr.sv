@@ -80,6 +80,7 @@ module bsp_wr
   typedef struct packed {
     job_t job;
     logic failed;
+    logic dropped;
     logic [BeatCountW-1:0] in_beats;
     logic [BeatCountW-1:0] first_beats;
     logic [5:0] shift;
@@ -184,6 +185,8 @@ module bsp_wr
   logic [BeatCountW-1:0] in_beats;
   logic [BeatCountW-1:0] first_beats;
   logic delta_neg;
+  logic chk_drop;
+  read_job_t chk_out;
 
   assign sum_ready = !sum_valid_q || chk_ready;
   assign in_beats = BeatCountW'((11'(sum_axi_addr_q[5:0]) + 11'(sum_job_q.len) + 11'd63) >> 6);
@@ -203,6 +206,7 @@ module bsp_wr
     if (sum_valid_q && chk_ready) begin
       chk_job_q.job <= sum_job_q;
       chk_job_q.failed <= (sum_end_q > (DevAddrW + 1)'(sum_size_q));
+      chk_job_q.dropped <= 1'b0;
       chk_job_q.in_beats <= in_beats;
       chk_job_q.first_beats <= first_beats;
       chk_job_q.shift <= sum_axi_addr_q[5:0] - sum_job_q.host_addr[5:0];
@@ -223,6 +227,14 @@ module bsp_wr
   assign chk_take  = chk_valid_q && rd_fifo_ready && (chk_job_q.failed || !ar_busy_q);
   assign chk_ready = !chk_valid_q || chk_take;
 
+  // Start no read for a function in teardown. Its request leaves without data or header.
+  assign chk_drop  = func_teardown_i[chk_job_q.job.func];
+
+  always_comb begin
+    chk_out = chk_job_q;
+    chk_out.dropped = chk_drop && !chk_job_q.failed;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_busy_q <= 1'b0;
@@ -232,7 +244,7 @@ module bsp_wr
       axi_araddr_o <= '0;
       axi_arlen_o <= '0;
     end else begin
-      if (chk_take && !chk_job_q.failed) begin
+      if (chk_take && !chk_job_q.failed && !chk_drop) begin
         ar_busy_q <= 1'b1;
         ar_second_q <= (chk_first_beats_q != chk_job_q.in_beats);
         ar_second_len_q <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
@@ -269,7 +281,7 @@ module bsp_wr
       .clear_i    (1'b0),
       .in_valid_i (chk_take),
       .in_ready_o (rd_fifo_ready),
-      .in_data_i  (chk_job_q),
+      .in_data_i  (chk_out),
       .out_valid_o(rd_valid),
       .out_ready_i(rd_pop),
       .out_data_o (rd_job),
@@ -291,10 +303,12 @@ module bsp_wr
   status_e rd_status;
   logic [BeatCountW-1:0] in_count_next, out_count_next;
   logic rd_err_now;
+  logic rd_unread;
 
-  assign flush = rd_valid && !rd_job.failed && (in_count_q == rd_job.in_beats)
+  assign rd_unread = rd_job.failed || rd_job.dropped;
+  assign flush = rd_valid && !rd_unread && (in_count_q == rd_job.in_beats)
                  && (out_count_q != rd_job.job.out_beats);
-  assign axi_rready_o = rd_valid && !rd_job.failed && (in_count_q != rd_job.in_beats);
+  assign axi_rready_o = rd_valid && !rd_unread && (in_count_q != rd_job.in_beats);
   assign beat_in = axi_rvalid_i && axi_rready_o;
   assign window = {(flush ? data_t'('0) : axi_rdata_i), prev_q};
   assign stage_wdata = rd_job.direct ? axi_rdata_i : data_t'(window >> {rd_job.shift, 3'b000});
@@ -306,10 +320,15 @@ module bsp_wr
   assign out_count_next = out_count_q + BeatCountW'(stage_write);
   assign rd_err_now = rd_err_q || (beat_in && axi_rresp_i[1]);
   assign rd_done = rd_valid && emit_fifo_ready
-                   && (rd_job.failed || ((in_count_next == rd_job.in_beats)
+                   && (rd_unread || ((in_count_next == rd_job.in_beats)
                                          && (out_count_next == rd_job.job.out_beats)));
   assign rd_pop = rd_done;
-  assign rd_status = rd_job.failed ? ST_APERTURE : (rd_err_now ? ST_AXI_ERR : ST_OK);
+  always_comb begin
+    if (rd_job.failed) rd_status = ST_APERTURE;
+    else if (rd_job.dropped) rd_status = ST_GATE_DROP;
+    else if (rd_err_now) rd_status = ST_AXI_ERR;
+    else rd_status = ST_OK;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,7 +369,7 @@ module bsp_wr
       .clear_i    (1'b0),
       .in_valid_i (rd_done),
       .in_ready_o (emit_fifo_ready),
-      .in_data_i  (emit_job_t'{job: rd_job.job, staged: !rd_job.failed, status: rd_status}),
+      .in_data_i  (emit_job_t'{job: rd_job.job, staged: !rd_unread, status: rd_status}),
       .out_valid_o(emit_valid),
       .out_ready_i(emit_pop),
       .out_data_o (emit_job),
@@ -361,10 +380,13 @@ module bsp_wr
   logic data_fifo_ready;
   logic emit_silent;
   logic hdr_take;
+  logic hdr_offered_q;
   logic [5:0] last_byte;
   data_job_t emit_data_job;
 
-  assign emit_silent = (emit_job.status != ST_OK) || func_teardown_i[emit_job.job.func];
+  // A header already offered stays until taken, and the RQ gate drops it if it must
+  assign emit_silent = (emit_job.status != ST_OK)
+                       || (func_teardown_i[emit_job.job.func] && !hdr_offered_q);
   assign wr_hdr_valid_o = emit_valid && !emit_silent && data_fifo_ready;
   assign hdr_take = wr_hdr_valid_o && wr_hdr_ready_i;
   assign emit_pop = emit_valid && data_fifo_ready && (emit_silent || wr_hdr_ready_i);
@@ -373,6 +395,7 @@ module bsp_wr
   assign wr_hdr_o = '{
           hdr: mem_hdr(emit_job.job.host_addr, 13'(emit_job.job.len), 1'b1, 8'h00),
           func: emit_job.job.func,
+          qnum: emit_job.job.qnum,
           translated: 1'b1,
           xfunc: emit_job.job.xfunc,
           perm_ok: emit_job.job.write_ok,
@@ -387,6 +410,11 @@ module bsp_wr
           last_lane_byte: last_byte
       };
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hdr_offered_q <= 1'b0;
+    else hdr_offered_q <= wr_hdr_valid_o && !wr_hdr_ready_i;
+  end
+
   // Report every request once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,7 +428,7 @@ module bsp_wr
       if (emit_job.status != ST_OK) d2h_done_o.status <= emit_job.status;
       else if (emit_silent || wr_drop_i) d2h_done_o.status <= ST_GATE_DROP;
       else d2h_done_o.status <= ST_OK;
-      fault_valid_o <= emit_pop && (emit_job.status != ST_OK);
+      fault_valid_o <= emit_pop && (emit_job.status != ST_OK) && (emit_job.status != ST_GATE_DROP);
       fault_o.func  <= emit_job.job.func;
       fault_o.qnum  <= emit_job.job.qnum;
       fault_o.kind  <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
@@ -533,7 +561,7 @@ module bsp_wr
   logic [UsedW-1:0] freed;
 
   assign freed = (skip_lines ? UsedW'(data_job.beats) : UsedW'(stage_read))
-                 + ((rd_done && rd_job.failed) ? UsedW'(rd_job.job.out_beats) : '0);
+                 + ((rd_done && rd_unread) ? UsedW'(rd_job.job.out_beats) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,6 +618,7 @@ module bsp_wr
       beat_in |-> (axi_rlast_i == ((in_count_q + 1'b1 == rd_job.in_beats) || (in_count_q + 1'b1 == rd_job.first_beats))))
   `BSP_ASSERT(NoRidOther, axi_rvalid_i |-> (axi_rid_i == '0))
   `BSP_ASSERT(SkidNoOverflow, read_pending_q |-> out_ready)
+  `BSP_ASSERT(NoReadInTeardown, chk_take && chk_drop && !chk_job_q.failed |=> !axi_arvalid_o)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
   `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
 

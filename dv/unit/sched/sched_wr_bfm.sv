@@ -104,6 +104,7 @@ module sched_wr_bfm
         hdr_o <= #0.2 '{
             hdr: mem_hdr(req.host_addr, 13'(req.len), 1'b1, 8'h00),
             func: req.func,
+            qnum: req.qnum,
             translated: 1'b1,
             xfunc: req.xfunc,
             perm_ok: req.write_ok,

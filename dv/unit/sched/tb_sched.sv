@@ -394,19 +394,36 @@ module tb_sched;
     if (slot < NumSlot) slot_observed[slot]++;
   endtask
 
+  // Header waiting on RQ
+  bit rq_waiting;
+  bit rq_offer_ok;
+  hdr_t rq_held_hdr;
+  func_t rq_held_func;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
       pay_exp.delete();
       pay_beat = 0;
+      rq_waiting = 0;
     end else begin
       cycle <= cycle + 1;
 
-      // Headers leaving on RQ
+      // Headers stay on RQ until taken
+      if (rq_waiting && (!rq_hdr_valid || rq_hdr != rq_held_hdr || rq_hdr_func != rq_held_func))
+        fail($sformatf("RQ header of function %0d changed while it waited", rq_held_func));
+      if (rq_hdr_valid && !rq_waiting) begin
+        rq_offer_ok = func_bme[rq_hdr_func] && !func_teardown[rq_hdr_func];
+      end
+      rq_waiting = rq_hdr_valid && !rq_hdr_ready;
+      rq_held_hdr = rq_hdr;
+      rq_held_func = rq_hdr_func;
+
+      // Headers leaving on RQ, gated when first offered
       if (rq_hdr_valid && rq_hdr_ready) begin
-        if (!func_bme[rq_hdr_func] || func_teardown[rq_hdr_func]) begin
+        if (!rq_offer_ok) begin
           fail($sformatf(
-               "header of function %0d left without bus master or in teardown", rq_hdr_func));
+               "header of function %0d offered without bus master or in teardown", rq_hdr_func));
         end
         if (walk_ready) rq_order.push_back(RQ_WALK);
         else if (fetch_ready) rq_order.push_back(RQ_FETCH);
@@ -1139,6 +1156,53 @@ module tb_sched;
     end
   endtask
 
+  // Reads and writes take turns on RQ, also with records leaving between them
+  task automatic test_rq_alternate();
+    rq_src_e last;
+    int turns;
+    int repeats;
+    bit seen;
+    for (int f = 0; f < 8; f++) begin
+      add_desc(f, 0, 64'h0000_0100_0000_0000 + (64'(f) << 24), 48'(f) << 16, 16384);
+      add_desc(f, 1, 64'h0000_0200_0000_0000 + (64'(f) << 24), 48'(f) << 16, 16384);
+    end
+    seen = 1'b0;
+    turns = 0;
+    repeats = 0;
+    fork
+      begin
+        for (int n = 0; n < 400; n++) begin
+          rec_feed.push_back('{hdr: write_hdr(n % 8, 64'h5_0000 + (64'(n % 8) << 12), 16, 1'b1,
+                                              n % 8, 1'b1), beats: 1});
+          wait_cycles(5);
+        end
+      end
+      begin
+        // Check every read or write header that left while both kinds were waiting
+        for (int c = 0; c < 2500; c++) begin
+          @(posedge clk);
+          #0.5;
+          if (rq_hdr_valid && rq_hdr_ready && !walk_ready && !fetch_ready && !rec_hdr_ready
+              && !msi_hdr_ready) begin
+            rq_src_e now;
+            now = wr_hdr_ready ? RQ_WRITE : RQ_READ;
+            if (seen && dut.u_rq.cand[RQ_READ] && dut.u_rq.cand[RQ_WRITE]) begin
+              turns++;
+              if (now == last) repeats++;
+            end
+            last = now;
+            seen = 1'b1;
+          end
+        end
+      end
+    join
+    $display("  %0d read or write headers with both kinds waiting, %0d repeated the last kind",
+             turns, repeats);
+    if (turns < 50) fail("too few headers with reads and writes both waiting");
+    if (repeats != 0) fail("reads and writes did not take turns");
+    drain();
+  endtask
+
   task automatic test_quota_max();
     set_tag_quota(28, 1, 2);
     set_line_quota(29, 4, 12);
@@ -1327,6 +1391,7 @@ module tb_sched;
       "d2h_basic",
       "leaf_modes",
       "priority",
+      "rq_alternate",
       "gate_drop",
       "xlat_fault",
       "xlat_retry",
@@ -1364,6 +1429,7 @@ module tb_sched;
       "gate_drop": test_gate_drop();
       "scrub": test_scrub();
       "priority": test_priority();
+      "rq_alternate": test_rq_alternate();
       "quota_max": test_quota_max();
       "quota_min": test_quota_min();
       "throughput": test_throughput();
