@@ -59,6 +59,9 @@ The following variables can be set on the make command line:
    * - ``STAT_DEFINES``
      - empty
      - Extra defines for ``make synth-stat``, for example ``-DBSP_SMALL``
+   * - ``STAT_TOP``
+     - ``bsp_ep``
+     - Module that ``make synth-stat`` takes as the top, for example ``bsp_queue_track``
    * - ``REPORT_PATHS``
      - 20
      - Number of paths in the report (environment variable of the script)
@@ -172,16 +175,40 @@ The largest single modules were these. Each row counts the module's own cells wi
      - 2,182
      - 64-entry key compare, range compare for invalidation and the fill's entry count
 
-The following changes were made in bsp_xlat after this pass. The figures are bit-level cells of the module alone from the same generic pass.
+The modules below were restructured after this pass. Each figure is the total of the module and its submodules from ``make synth-stat STAT_TOP=<module>``, once on the committed RTL (before) and once on the restructured RTL (after).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 15 15
+   :widths: 18 52 15 15
 
    * - Module
      - Change
-     - Before
-     - After
+     - Before (cells, flop bits)
+     - After (cells, flop bits)
+   * - bsp_msix_msg
+     - Each message slot keeps the mask bit of its own vector and follows the table's mask writes, instead of indexing the 1,024-bit vector mask. A held message returns to its pending bit through one registered port a cycle, instead of a 1,024-bit vector written by all 16 slots.
+     - 90,069 / 2,208
+     - 28,138 / 2,235
+   * - bsp_queue_track
+     - The per-slot flops are written through predecoded slot enables and read through the same decoded lines. The status of a slot is kept as a 4-bit code.
+     - 73,624 / 6,280
+     - 47,998 / 4,232
+   * - bsp_queue_flags
+     - Each queue's flags are one flop group with a process of its own, written through predecoded queue enables.
+     - 167,702 / 15,458
+     - 113,860 / 15,458
+   * - bsp_queue_state
+     - The slot list flops are written through predecoded slot enables. The figures include bsp_queue_flags, bsp_queue_op and bsp_queue_pick.
+     - 229,450 / 17,468
+     - 176,471 / 17,468
+   * - bsp_sched_quota
+     - Returns are summed per release port instead of per function. Each counter takes one wide add of a narrow signed step, and the line checks compare the 4-bit need with the room left below each limit.
+     - 95,362 / 3,596
+     - 60,592 / 3,148
+   * - bsp_msix
+     - The unit, with bsp_msix_msg as above.
+     - 142,366 / 8,037
+     - 82,595 / 8,064
    * - bsp_xlat_leaf
      - Removed ways are decoded to their functions and counted first, so each function's count takes one add and one subtract
      - 55,286
@@ -190,6 +217,10 @@ The following changes were made in bsp_xlat after this pass. The figures are bit
      - A coarse entry is compared for invalidation as the span of fine tags it covers, so one pair of comparators serves both kinds
      - 41,860
      - 39,300
+
+The bsp_xlat figures are bit-level cells of the module alone from an earlier generic pass, without flop bits.
+
+Holding a masked message through one port means that when several ready messages become masked in the same cycle, their slots free one a cycle, lowest slot first. A held slot is never sent, because the mask is checked again in every cycle it waits. A new message is never masked when its slot is taken, because every path that allocates a slot checks the vector mask first, so the slot's copy starts clear unless a mask write to the same vector lands in that cycle.
 
 RAM macros
 ==========
@@ -290,36 +321,58 @@ Results
 Full size
 ---------
 
-``make synth`` has not yet produced a full-size netlist, so no full-size cell count or slack exists. The last run used the flow arguments of ``make synth`` on a snapshot of the tree, with the default memory limit of 4,096 bits. It passed the flow's memory check, because the tag tables of bsp_cpl_tags are now flop arrays. Yosys read the design in 1 minute, reached the memory check after 10 minutes and began ABC after 35 minutes. ABC maps the kept modules one at a time in name order.
+``make synth`` has not yet produced a full-size netlist, so no full-size cell count or slack exists. Two full-size attempts were made with the flow arguments of ``make synth`` on a snapshot of the tree and the default memory limit of 4,096 bits. Both passed the flow's memory check. ABC maps the kept modules one at a time in name order, and the table gives the time each module spent in ABC.
+
+In the first attempt Yosys read the design in 1 minute, reached the memory check after 10 minutes and began ABC after 35 minutes. It was stopped after 130 minutes, still in bsp_queue_track, with bsp_sched, bsp_wr and bsp_xlat ahead of it. bsp_msix_msg then checked all 16 of its message slots against the 1,024-bit vector mask in every cycle, and bsp_queue_track wrote 4,096 bits of status through four indexed ports.
+
+The second attempt ran on the restructured RTL, started at 19:00 UTC on a machine loaded with 12 to 18 jobs on its 8 cores. Yosys read the design in 6 minutes and began ABC after 80 minutes. At 21:55 UTC, 175 minutes after it started, it had spent 55 minutes in ABC on bsp_queue_state, with bsp_queue_track, bsp_sched, bsp_wr and bsp_xlat still ahead of it, so the second attempt also misses the hour. bsp_queue_state, which took 2 minutes in the first attempt, is the next module to shrink.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 52 24 24
 
    * - Module
-     - Time in ABC (minutes)
+     - First attempt (minutes)
+     - Second attempt (minutes)
    * - Every module before bsp_func, all of bsp_cpl among them
      - 13
-   * - bsp_func
+     - 14
+   * - bsp_func and bsp_func_log
      - 5
-   * - bsp_msix
+     - 6
+   * - bsp_msix and bsp_msix_event
      - 2
-   * - bsp_msix_msg (85,725 gates into ABC)
+     - 4
+   * - bsp_msix_msg
      - 52
+     - 1
    * - bsp_msix_table
+     - 1
      - 1
    * - bsp_queue_fetch
      - 2
+     - 2
    * - bsp_queue_flags
      - 10
+     - 5
+   * - bsp_queue_handoff
+     - not recorded
+     - 4
    * - bsp_queue_op
      - 4
+     - under 1
+   * - bsp_queue_pick
+     - not recorded
+     - 1
+   * - bsp_queue_retire and bsp_queue_slots
+     - not recorded
+     - 3
    * - bsp_queue_state
      - 2
+     - over 55, still running
    * - bsp_queue_track
-     - still running when last checked
-
-At that check the run had taken 130 minutes, and bsp_sched, bsp_wr and bsp_xlat were still ahead of it. bsp_msix_msg checks all 16 of its message slots against the 1,024-bit vector mask and the 64-bit enable, mask and epoch vectors in every cycle, which gives 16 muxes of 1,024 inputs.
+     - not finished after 60
+     - not reached
 
 The run time is set by the size of the logic. Two flow settings would shorten it. ``ABC_AREA=1`` replaces the five-pass speed script of ABC with one mapping pass, and ``SYNTH_MINIMUM_KEEP_SIZE`` flattens small modules. Neither is used, because neither makes the logic smaller.
 
@@ -332,7 +385,7 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
    :header-rows: 1
    :widths: 14 12 10 16 14 14 20
 
-   * - Unit
+   * - Unit or module
      - Cells
      - Macros
      - Worst setup slack (ps)
@@ -367,8 +420,40 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 0
      - 0:31 min
      - ``cq_i`` (port) to a register
+   * - bsp_msix
+     - 86,296
+     - 24
+     - -438
+     - 968
+     - 10:25 min
+     - ``reg_req_i`` (port) to ``u_table/read_valid_q``
+   * - bsp_sched_quota
+     - 39,984
+     - 0
+     - 359
+     - 0
+     - 7:21 min
+     - ``line_min_i`` (port) to ``res_ok_o``
+   * - bsp_queue_track
+     - 45,495
+     - 24
+     - 396
+     - 0
+     - 21:13 min
+     - ``stage_slot_q`` to ``done_o``
+   * - bsp_queue_flags
+     - 93,789
+     - 0
+     - 656
+     - 0
+     - 9:54 min
+     - ``halt_fault_i`` (port) to ``bme_emit_o`` (port)
 
 In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
+
+The bsp_msix, bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a machine loaded with about 18 jobs on 8 cores, so their Yosys times are longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
+
+The failing endpoints of bsp_msix fall into two groups. The table paths start at the register request port (-438 ps to ``u_table/read_valid_q``, -233 ps to ``reg_rsp_o``). bsp_regs drives that request from a flop, so the 600 ps input budget of the unit run overstates them, and the full-size run decides whether they fail. The internal paths start at the scan function of bsp_msix_event. They read the function's queued event, its vector mask and the room of bsp_msix_msg, choose an allocation and end in ``pending_q`` (-107 ps, 716 endpoints) or in the message slots (-97 ps, 209 endpoints), 45 levels deep. They are not pipelined yet. The intended change looks up the next scan function's queue head, pending bits and masks a cycle ahead and forwards the updates of that cycle.
 
 The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run.
 
@@ -382,6 +467,9 @@ The following paths were pipelined or shortened in the RTL after a unit run show
    * - bsp_xlat_assoc fill, from the fill key to the entry RAM write
      - +36 ps, 40 levels, worst of bsp_xlat
      - The own-entry count is taken while the fill is classified and corrected for the one write in between, and the cap is read then. The path is no longer among the 4,000 worst of bsp_xlat.
+   * - bsp_msix_msg hold, from the function mask to the held message's vector
+     - -85 ps port to port, 11 failing endpoints, worst of bsp_msix_msg alone
+     - The held message is registered before it sets its pending bit, and a scrub of its function in that cycle drops it. The path is gone from the bsp_msix run.
    * - bsp_func_log loss count, from the register request to ``overflow_q``
      - -122 ps, 34 failing endpoints, worst of bsp_func
      - The new faults are ranked twice, for a log with and without a pop in the same cycle, and every saturated sum of the count and a possible number of lost faults is formed ahead. The late pop decode then only selects.
@@ -394,4 +482,4 @@ The constraints carry one exception, the false path from ``rst_ni``. Its reason 
 Not run
 -------
 
-The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched, bsp_msix and bsp_cpl as units after their current restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The ``make synth-stat`` figures predate the restructuring of bsp_queue, bsp_sched, bsp_msix and bsp_cpl that is in progress.
+The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched and bsp_cpl as whole units after their current restructuring, a full-size ``make synth-stat`` after the restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The per-unit table of ``make synth-stat`` predates the restructuring. The failing paths of bsp_msix_event are not pipelined yet.

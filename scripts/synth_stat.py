@@ -50,8 +50,8 @@ def memory_bits(path):
     return bits
 
 
-def unit_of(module):
-    match = re.search(r"\$bsp_ep\.(u_[A-Za-z0-9_]+)", module)
+def unit_of(module, top):
+    match = re.search(r"\$" + re.escape(top) + r"\.(u_[A-Za-z0-9_]+)", module)
     return match.group(1) if match else "top"
 
 
@@ -59,7 +59,7 @@ def main():
     stat_dir = Path(sys.argv[1])
     modules = load_modules(stat_dir / "fine.json")
     mems = memory_bits(stat_dir / "memories.json")
-    top = "bsp_ep"
+    top = sys.argv[2] if len(sys.argv) > 2 else "bsp_ep"
     memo = {}
 
     # Sum each unit below the top
@@ -67,7 +67,7 @@ def main():
     for kind, count in modules[top]["num_cells_by_type"].items():
         kind = kind.lstrip("\\")
         if kind in modules:
-            units[unit_of(kind)] = totals(modules, kind, memo)
+            units[unit_of(kind, top)] = totals(modules, kind, memo)
     all_cells, all_flops, all_macros = totals(modules, top, memo)
     top_local = (all_cells - sum(u[0] for u in units.values()),
                  all_flops - sum(u[1] for u in units.values()),
@@ -75,7 +75,7 @@ def main():
 
     unit_mem = {}
     for module, sizes in mems.items():
-        unit = unit_of(module)
+        unit = unit_of(module, top)
         unit_mem[unit] = unit_mem.get(unit, 0) + sum(s * w for s, w in sizes)
 
     print("Cells and flop bits per unit (bit-level cells after techmap, before ABC)")

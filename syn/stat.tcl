@@ -4,6 +4,7 @@ yosys -import
 
 set root $::env(BSP_ROOT)
 set out $::env(STAT_DIR)
+set top [expr {[info exists ::env(STAT_TOP)] ? $::env(STAT_TOP) : "bsp_ep"}]
 set macros {fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34
             fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46}
 
@@ -17,12 +18,12 @@ foreach macro $macros {
 # Read the RTL with one module per instance
 read_slang -D SYNTHESIS -D BSP_ASAP7_MACROS {*}[split [string trim $::env(STAT_DEFINES)]] \
   --keep-hierarchy --compat=vcs --ignore-assertions {*}$blackboxes \
-  -f $root/rtl/bsp_ep.f --top bsp_ep
+  -f $root/rtl/bsp_ep.f --top $top
 setattr -unset init
-hierarchy -check -top bsp_ep
+hierarchy -check -top $top
 
 # Word-level statistics
-synth -top bsp_ep -run begin:fine
+synth -top $top -run begin:fine
 tee -q -o $out/coarse.json stat -json -width
 select t:\$mem_v2
 write_json -selected $out/memories.json

@@ -89,6 +89,9 @@ module bsp_msix
   // Table
   logic       [ NumFunc-1:0][MsixVectors-1:0] pending_q;
   logic       [NumEntry-1:0]                  vector_mask;
+  logic                                       mask_write;
+  logic       [  EntryW-1:0]                  mask_entry;
+  logic                                       mask_value;
   vector_t                                    inv_vector;
   logic                                       inv_enable;
   vector_t                                    fault_vector;
@@ -109,6 +112,9 @@ module bsp_msix
       .pending_i     (pending_q),
       .func_scrub_i,
       .vector_mask_o (vector_mask),
+      .mask_write_o  (mask_write),
+      .mask_entry_o  (mask_entry),
+      .mask_value_o  (mask_value),
       .inv_vector_o  (inv_vector),
       .inv_enable_o  (inv_enable),
       .fault_vector_o(fault_vector),
@@ -186,7 +192,9 @@ module bsp_msix
   );
 
   // Form and send messages
-  logic [NumFunc-1:0][MsixVectors-1:0] hold;
+  logic    hold_valid;
+  func_t   hold_func;
+  vector_t hold_vector;
 
   bsp_msix_msg u_msg (
       .clk_i,
@@ -195,7 +203,10 @@ module bsp_msix
       .epoch_i,
       .msix_en_i        (msix_en),
       .func_masked_i    (func_masked),
-      .vector_mask_i    (vector_mask),
+      .func_scrub_i,
+      .mask_write_i     (mask_write),
+      .mask_entry_i     (mask_entry),
+      .mask_value_i     (mask_value),
       .event_direct_i   (event_direct),
       .event_i,
       .scan_alloc_i     (scan_alloc),
@@ -221,7 +232,9 @@ module bsp_msix
       .msi_data_valid_o,
       .msi_data_ready_i,
       .msi_data_o,
-      .hold_o           (hold),
+      .hold_valid_o     (hold_valid),
+      .hold_func_o      (hold_func),
+      .hold_vector_o    (hold_vector),
       .old_busy_o,
       .fault_valid_o,
       .fault_o
@@ -232,8 +245,11 @@ module bsp_msix
   logic [NumFunc-1:0][MsixVectors-1:0] pending_clear;
 
   always_comb begin
-    pending_set   = hold;
+    pending_set   = '0;
     pending_clear = '0;
+
+    // Return a message held back by a mask
+    if (hold_valid) pending_set[hold_func][hold_vector] = 1'b1;
 
     // Hold back events on masked vectors
     if (event_take && msix_en[event_i.func] && event_masked) begin
@@ -281,6 +297,8 @@ module bsp_msix
   end
 
   `BSP_ASSERT(MsixPendingOneMessage, consumed_q |-> !pending_q[consumed_func_q][consumed_vector_q])
+  `BSP_ASSERT(MsixDirectUnmasked, event_direct |-> !vector_mask[{event_i.func, event_i.vector}])
+  `BSP_ASSERT(MsixScanUnmasked, scan_alloc |-> !vector_mask[{scan_func, scan_vector}])
 `endif
 
 endmodule

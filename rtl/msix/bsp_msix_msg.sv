@@ -13,7 +13,12 @@ module bsp_msix_msg
     input func_mask_t                           epoch_i,
     input func_mask_t                           msix_en_i,
     input func_mask_t                           func_masked_i,
-    input logic       [NumFunc*MsixVectors-1:0] vector_mask_i,
+    input func_mask_t                           func_scrub_i,
+
+    // Vector mask writes
+    input logic                      mask_write_i,
+    input logic [FuncW+MsixVecW-1:0] mask_entry_i,
+    input logic                      mask_value_i,
 
     // New messages
     input  logic                       event_direct_i,
@@ -48,8 +53,10 @@ module bsp_msix_msg
     input  logic     msi_data_ready_i,
     output rq_beat_t msi_data_o,
 
-    // Messages held back by a mask, to set their pending bits
-    output logic [NumFunc-1:0][MsixVectors-1:0] hold_o,
+    // Message held back by a mask, to set its pending bit
+    output logic                hold_valid_o,
+    output func_t               hold_func_o,
+    output logic [MsixVecW-1:0] hold_vector_o,
 
     // Holdings and faults
     output func_mask_t old_busy_o,
@@ -87,6 +94,7 @@ module bsp_msix_msg
     logic        perm_ok;
     logic        epoch;
     logic        cancel;
+    logic        masked;
   } msg_t;
 
   typedef struct packed {
@@ -96,9 +104,25 @@ module bsp_msix_msg
 
   msg_t                 msg_q            [NumMsg];
   logic [   NumMsg-1:0] slot_free;
+  logic [   NumMsg-1:0] slot_teardown;
+  logic [   NumMsg-1:0] slot_enabled;
+  logic [   NumMsg-1:0] slot_func_masked;
+  logic [   NumMsg-1:0] slot_epoch;
+  logic [   NumMsg-1:0] slot_scrub;
   logic [     MsgW-1:0] free_index;
   logic [MsgCountW-1:0] event_func_count;
   logic [MsgCountW-1:0] scan_func_count;
+
+  // Look up the function state of each slot
+  always_comb begin
+    for (int m = 0; m < NumMsg; m++) begin
+      slot_teardown[m] = func_teardown_i[msg_q[m].func];
+      slot_enabled[m] = msix_en_i[msg_q[m].func];
+      slot_func_masked[m] = func_masked_i[msg_q[m].func];
+      slot_epoch[m] = epoch_i[msg_q[m].func];
+      slot_scrub[m] = func_scrub_i[msg_q[m].func];
+    end
+  end
 
   // Find a free slot and count the slots of the two candidate functions
   always_comb begin
@@ -155,7 +179,7 @@ module bsp_msix_msg
   always_comb begin
     xlat_index = '0;
     for (int m = NumMsg - 1; m >= 0; m--) begin
-      xlat_wait[m] = (msg_q[m].state == MS_XLAT) && !func_teardown_i[msg_q[m].func];
+      xlat_wait[m] = (msg_q[m].state == MS_XLAT) && !slot_teardown[m];
       if (xlat_wait[m]) xlat_index = MsgW'(m);
     end
   end
@@ -208,6 +232,7 @@ module bsp_msix_msg
   logic    [   NumMsg-1:0] send_drop;
   logic    [   NumMsg-1:0] send_hold;
   logic    [     MsgW-1:0] send_index;
+  logic    [     MsgW-1:0] hold_index;
   logic                    hdr_valid_q;
   logic    [     MsgW-1:0] hdr_slot_q;
   rq_hdr_t                 hdr_q;
@@ -222,19 +247,20 @@ module bsp_msix_msg
   // Check translated messages against the current state
   always_comb begin
     send_index = '0;
+    hold_index = '0;
     for (int m = NumMsg - 1; m >= 0; m--) begin
       send_ready[m] = 1'b0;
       send_stale[m] = 1'b0;
       send_drop[m]  = 1'b0;
       send_hold[m]  = 1'b0;
       if (msg_q[m].state == MS_READY) begin
-        if (!msix_en_i[msg_q[m].func]) send_drop[m] = 1'b1;
-        else if (func_masked_i[msg_q[m].func] || vector_mask_i[{msg_q[m].func, msg_q[m].vector}])
-          send_hold[m] = 1'b1;
-        else if (msg_q[m].epoch != epoch_i[msg_q[m].func]) send_stale[m] = 1'b1;
+        if (!slot_enabled[m]) send_drop[m] = 1'b1;
+        else if (slot_func_masked[m] || msg_q[m].masked) send_hold[m] = 1'b1;
+        else if (msg_q[m].epoch != slot_epoch[m]) send_stale[m] = 1'b1;
         else send_ready[m] = 1'b1;
       end
       if (send_ready[m]) send_index = MsgW'(m);
+      if (send_hold[m]) hold_index = MsgW'(m);
     end
   end
 
@@ -299,9 +325,15 @@ module bsp_msix_msg
       for (int m = 0; m < NumMsg; m++) msg_q[m] <= '0;
     end else begin
       for (int m = 0; m < NumMsg; m++) begin
+        // Follow the vector mask of the message. A scrub masks every vector.
+        if (mask_write_i && mask_entry_i == {msg_q[m].func, msg_q[m].vector}) begin
+          msg_q[m].masked <= mask_value_i;
+        end
+        if (slot_scrub[m]) msg_q[m].masked <= 1'b1;
+
         unique case (msg_q[m].state)
           MS_FILL: begin
-            if (func_teardown_i[msg_q[m].func]) msg_q[m].state <= MS_FREE;
+            if (slot_teardown[m]) msg_q[m].state <= MS_FREE;
             else if (fill_start && fill_index == MsgW'(m)) msg_q[m].state <= MS_READ;
           end
           MS_READ: begin
@@ -310,17 +342,17 @@ module bsp_msix_msg
             msg_q[m].data  <= fill_data_i;
           end
           MS_XLAT: begin
-            if (func_teardown_i[msg_q[m].func]) msg_q[m].state <= MS_FREE;
+            if (slot_teardown[m]) msg_q[m].state <= MS_FREE;
             else if (xlat_load && xlat_index == MsgW'(m)) msg_q[m].state <= MS_XOUT;
           end
           MS_XOUT: begin
-            if (func_teardown_i[msg_q[m].func]) msg_q[m].cancel <= 1'b1;
+            if (slot_teardown[m]) msg_q[m].cancel <= 1'b1;
             if (xlat_take) msg_q[m].state <= MS_XWAIT;
           end
           MS_XWAIT: begin
-            if (func_teardown_i[msg_q[m].func]) msg_q[m].cancel <= 1'b1;
+            if (slot_teardown[m]) msg_q[m].cancel <= 1'b1;
             if (xlat_rsp_valid_i && rsp_slot == MsgW'(m)) begin
-              if (msg_q[m].cancel || func_teardown_i[msg_q[m].func] || rsp_fault) begin
+              if (msg_q[m].cancel || slot_teardown[m] || rsp_fault) begin
                 msg_q[m].state <= MS_FREE;
               end else if (rsp_retry) begin
                 msg_q[m].state <= MS_XLAT;
@@ -334,23 +366,30 @@ module bsp_msix_msg
             end
           end
           MS_READY: begin
-            if (send_drop[m] || send_hold[m]) msg_q[m].state <= MS_FREE;
-            else if (send_stale[m]) msg_q[m].state <= MS_XLAT;
+            if (send_drop[m]) msg_q[m].state <= MS_FREE;
+            else if (send_hold[m]) begin
+              if (hold_index == MsgW'(m)) msg_q[m].state <= MS_FREE;
+            end else if (send_stale[m]) msg_q[m].state <= MS_XLAT;
             else if (hdr_load && send_index == MsgW'(m)) msg_q[m].state <= MS_SEND;
           end
           MS_SEND: begin
             if (hdr_take) msg_q[m].state <= MS_FREE;
           end
+          // A new message is never masked, except by a mask write in the same cycle
           default: begin
             msg_q[m].cancel <= 1'b0;
             if (free_index == MsgW'(m) && event_direct_i) begin
               msg_q[m].state  <= MS_FILL;
               msg_q[m].func   <= event_i.func;
               msg_q[m].vector <= event_i.vector;
+              msg_q[m].masked <= mask_write_i && mask_value_i
+                                 && mask_entry_i == {event_i.func, event_i.vector};
             end else if (free_index == MsgW'(m) && scan_alloc_i) begin
               msg_q[m].state  <= MS_FILL;
               msg_q[m].func   <= scan_func_i;
               msg_q[m].vector <= scan_vector_i;
+              msg_q[m].masked <= mask_write_i && mask_value_i
+                                 && mask_entry_i == {scan_func_i, scan_vector_i};
             end
           end
         endcase
@@ -358,21 +397,39 @@ module bsp_msix_msg
     end
   end
 
-  // Return formed messages of masked vectors to their pending bits
-  always_comb begin
-    hold_o = '0;
-    for (int m = 0; m < NumMsg; m++) begin
-      if (send_hold[m]) hold_o[msg_q[m].func][msg_q[m].vector] = 1'b1;
+  // Return one formed message of a masked vector a cycle to its pending bit. The hold is
+  // registered, so a scrub in the cycle the slot frees drops it, as a scrub beats a set.
+  logic    hold_valid_q;
+  func_t   hold_func_q;
+  vector_t hold_vector_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q  <= 1'b0;
+      hold_func_q   <= '0;
+      hold_vector_q <= '0;
+    end else begin
+      hold_valid_q <= (|send_hold) && !slot_scrub[hold_index];
+      if (|send_hold) begin
+        hold_func_q   <= msg_q[hold_index].func;
+        hold_vector_q <= msg_q[hold_index].vector;
+      end
     end
   end
+
+  assign hold_valid_o  = hold_valid_q;
+  assign hold_func_o   = hold_func_q;
+  assign hold_vector_o = hold_vector_q;
 
   // Report holdings and faults
   always_comb begin
     old_busy_o = '0;
-    for (int m = 0; m < NumMsg; m++) begin
-      if ((msg_q[m].state == MS_READY || msg_q[m].state == MS_SEND)
-          && msg_q[m].epoch != epoch_i[msg_q[m].func]) begin
-        old_busy_o[msg_q[m].func] = 1'b1;
+    for (int f = 0; f < NumFunc; f++) begin
+      for (int m = 0; m < NumMsg; m++) begin
+        if ((msg_q[m].state == MS_READY || msg_q[m].state == MS_SEND)
+            && msg_q[m].epoch != slot_epoch[m] && msg_q[m].func == func_t'(f)) begin
+          old_busy_o[f] = 1'b1;
+        end
       end
     end
   end

@@ -21,6 +21,9 @@ module bsp_msix_table
     input  logic       [ NumFunc-1:0][MsixVectors-1:0] pending_i,
     input  func_mask_t                                 func_scrub_i,
     output logic       [NumEntry-1:0]                  vector_mask_o,
+    output logic                                       mask_write_o,
+    output logic       [  EntryW-1:0]                  mask_entry_o,
+    output logic                                       mask_value_o,
     output logic       [MsixVecW-1:0]                  inv_vector_o,
     output logic                                       inv_enable_o,
     output logic       [MsixVecW-1:0]                  fault_vector_o,
@@ -188,15 +191,17 @@ module bsp_msix_table
   end
 
   // Track written entries and vector masks, a scrub clears a function at once
+  assign mask_write_o = table_write && high_qword && full_dword[1];
+  assign mask_entry_o = reg_entry;
+  assign mask_value_o = reg_req_i.wdata[32];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int e = 0; e < NumEntry; e++) entry_valid_q[e] <= 1'b0;
       vector_mask_q <= '1;
     end else begin
       if (|ram_wr_en) entry_valid_q[ram_wr_addr] <= 1'b1;
-      if (table_write && high_qword && full_dword[1]) begin
-        vector_mask_q[reg_entry] <= reg_req_i.wdata[32];
-      end
+      if (mask_write_o) vector_mask_q[reg_entry] <= mask_value_o;
       for (int f = 0; f < NumFunc; f++) begin
         if (func_scrub_i[f]) begin
           for (int v = 0; v < MsixVectors; v++) begin

@@ -58,6 +58,23 @@ module bsp_queue_flags
     input  logic restart_grant_i
 );
 
+  typedef struct packed {
+    logic valid;
+    logic tail_valid;
+    logic enable;
+    logic halted;
+    logic stopped;
+    logic pending;
+    logic fetching;
+    logic nonempty;
+    logic restart;
+    logic bme_halt;
+    logic bme_fault;
+    logic [3:0] log2;
+  } queue_flags_t;
+
+  localparam queue_flags_t FlagsReset = '{log2: 4'(MinRingLog2), default: '0};
+
   logic [NumQueue-1:0] valid_q, tail_valid_q, enable_q, halted_q, stopped_q;
   logic [NumQueue-1:0] pending_q, fetching_q, nonempty_q, restart_q, bme_halt_q, bme_fault_q;
   logic [NumQueue-1:0][3:0] log2_q;
@@ -147,108 +164,119 @@ module bsp_queue_flags
     end
   end
 
-  // Update the flags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      tail_valid_q <= '0;
-      enable_q <= '0;
-      halted_q <= '0;
-      stopped_q <= '0;
-      pending_q <= '0;
-      fetching_q <= '0;
-      nonempty_q <= '0;
-      restart_q <= '0;
-      bme_halt_q <= '0;
-      bme_fault_q <= '0;
-      log2_q <= {NumQueue{4'(MinRingLog2)}};
-    end else begin
-      if (bell_apply_i) begin
-        tail_valid_q[bell_qid_i] <= 1'b1;
-        pending_q[bell_qid_i] <= 1'b1;
-      end
+  // Queue decoders
+  localparam int unsigned LowW = QidW / 2;
+  localparam int unsigned HighW = QidW - LowW;
 
-      if (op_write_i) valid_q[op_qid_i] <= 1'b1;
+  // Decode in two halves, so every queue takes one AND of two predecoded lines
+  function automatic logic [NumQueue-1:0] decode(qid_t queue_id);
+    logic [2**LowW-1:0] low;
+    logic [2**HighW-1:0] high;
+    for (int i = 0; i < 2 ** LowW; i++) low[i] = (queue_id[LowW-1:0] == LowW'(i));
+    for (int j = 0; j < 2 ** HighW; j++) high[j] = (queue_id[QidW-1:LowW] == HighW'(j));
+    for (int q = 0; q < NumQueue; q++) decode[q] = high[q/(2**LowW)] && low[q%(2**LowW)];
+  endfunction
 
-      if (op_valid_i) begin
-        unique case (op_i)
-          QOP_REG: begin
-            if (ctrl_write_i) begin
-              enable_q[op_qid_i] <= ctrl_enable_i;
-              log2_q[op_qid_i]   <= ctrl_log2_i;
-              if (ctrl_restart_i && halted_q[op_qid_i]) restart_q[op_qid_i] <= 1'b1;
+  logic [NumQueue-1:0] bell_hit, op_hit, emit_hit;
+  logic op_reg, op_fetch, op_link, op_ret, op_restart;
+  logic reg_rise, fetch_clear;
 
-              // Start both rings over on a rising enable
-              if (enable_rise_i) begin
-                tail_valid_q[op_qid_i] <= 1'b0;
-                pending_q[op_qid_i] <= 1'b0;
-                halted_q[op_qid_i] <= size_fault_i;
-                stopped_q[op_qid_i] <= 1'b0;
-                restart_q[op_qid_i] <= 1'b0;
-                bme_halt_q[op_qid_i] <= 1'b0;
-                bme_fault_q[op_qid_i] <= 1'b0;
-              end
-            end
-          end
-          QOP_FETCH: begin
-            if (fetch_started_i) fetching_q[op_qid_i] <= 1'b1;
-            if (fetch_all_i && !(bell_q && bell_qid_q == op_qid_i)
-                && !(bell_apply_i && bell_qid_i == op_qid_i)) begin
-              pending_q[op_qid_i] <= 1'b0;
-            end
-          end
-          QOP_LINK: begin
-            fetching_q[op_qid_i] <= 1'b0;
-            if (link_has_slot_i) nonempty_q[op_qid_i] <= 1'b1;
-            if (link_stop_i) stopped_q[op_qid_i] <= 1'b1;
-          end
-          QOP_RET: begin
-            if (halt_fault_i) halted_q[op_qid_i] <= 1'b1;
-            if (clear_nonempty_i) nonempty_q[op_qid_i] <= 1'b0;
-          end
-          default: begin
-            if (op_write_i) begin
-              halted_q[op_qid_i]   <= 1'b0;
-              stopped_q[op_qid_i]  <= 1'b0;
-              restart_q[op_qid_i]  <= 1'b0;
-              bme_halt_q[op_qid_i] <= 1'b0;
-              pending_q[op_qid_i]  <= 1'b1;
-            end
-          end
-        endcase
-      end
+  assign bell_hit = decode(bell_qid_i);
+  assign op_hit = decode(op_qid_i);
+  assign emit_hit = decode(bme_qid_o);
 
-      // Halt the enabled queues of a function that loses bus mastering
-      for (int f = 0; f < NumFunc; f++) begin
-        if (bme_fall[f]) begin
-          halted_q[f*QueuesPerFunc +: QueuesPerFunc] <= halted_q[f*QueuesPerFunc +: QueuesPerFunc]
-                                                        | enable_q[f*QueuesPerFunc +: QueuesPerFunc];
-          bme_halt_q[f*QueuesPerFunc +: QueuesPerFunc] <= enable_q[f*QueuesPerFunc +: QueuesPerFunc]
-                                                          & ~halted_q[f*QueuesPerFunc +: QueuesPerFunc];
-          bme_fault_q[f*QueuesPerFunc +: QueuesPerFunc] <= enable_q[f*QueuesPerFunc +: QueuesPerFunc]
-                                                           & ~halted_q[f*QueuesPerFunc +: QueuesPerFunc];
+  // Qualify the operation once for every queue
+  always_comb begin
+    op_reg = op_valid_i && op_i == QOP_REG && ctrl_write_i;
+    op_fetch = op_valid_i && op_i == QOP_FETCH;
+    op_link = op_valid_i && op_i == QOP_LINK;
+    op_ret = op_valid_i && op_i == QOP_RET;
+    op_restart = op_valid_i && !(op_i inside {QOP_REG, QOP_FETCH, QOP_LINK, QOP_RET}) && op_write_i;
+    reg_rise = op_reg && enable_rise_i;
+    fetch_clear = op_fetch && fetch_all_i && !(bell_q && bell_qid_q == op_qid_i)
+                  && !(bell_apply_i && bell_qid_i == op_qid_i);
+  end
+
+  // Update the flags of every queue, later rules win
+  for (genvar q = 0; q < NumQueue; q++) begin : g_queue
+    localparam int unsigned Func = q / QueuesPerFunc;
+
+    queue_flags_t flags_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flags_q <= FlagsReset;
+      end else begin
+        // Doorbell and state write
+        if (bell_apply_i && bell_hit[q]) begin
+          flags_q.tail_valid <= 1'b1;
+          flags_q.pending <= 1'b1;
         end
-      end
-      if (bme_emit_o) bme_fault_q[bme_qid_o] <= 1'b0;
+        if (op_write_i && op_hit[q]) flags_q.valid <= 1'b1;
 
-      // Scrub every queue of a function at once
-      for (int f = 0; f < NumFunc; f++) begin
-        if (func_scrub_i[f]) begin
-          bme_halt_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          bme_fault_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          valid_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          tail_valid_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          enable_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          halted_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          stopped_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          pending_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          fetching_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          nonempty_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          restart_q[f*QueuesPerFunc+:QueuesPerFunc] <= '0;
-          log2_q[f*QueuesPerFunc+:QueuesPerFunc] <= {QueuesPerFunc{4'(MinRingLog2)}};
+        // Control register write, both rings start over on a rising enable
+        if (op_reg && op_hit[q]) begin
+          flags_q.enable <= ctrl_enable_i;
+          flags_q.log2 <= ctrl_log2_i;
+          if (ctrl_restart_i && flags_q.halted) flags_q.restart <= 1'b1;
+          if (reg_rise) begin
+            flags_q.tail_valid <= 1'b0;
+            flags_q.pending <= 1'b0;
+            flags_q.halted <= size_fault_i;
+            flags_q.stopped <= 1'b0;
+            flags_q.restart <= 1'b0;
+            flags_q.bme_halt <= 1'b0;
+            flags_q.bme_fault <= 1'b0;
+          end
         end
+
+        // Fetch, link and return
+        if (op_fetch && op_hit[q]) begin
+          if (fetch_started_i) flags_q.fetching <= 1'b1;
+          if (fetch_clear) flags_q.pending <= 1'b0;
+        end
+        if (op_link && op_hit[q]) begin
+          flags_q.fetching <= 1'b0;
+          if (link_has_slot_i) flags_q.nonempty <= 1'b1;
+          if (link_stop_i) flags_q.stopped <= 1'b1;
+        end
+        if (op_ret && op_hit[q]) begin
+          if (halt_fault_i) flags_q.halted <= 1'b1;
+          if (clear_nonempty_i) flags_q.nonempty <= 1'b0;
+        end
+        if (op_restart && op_hit[q]) begin
+          flags_q.halted <= 1'b0;
+          flags_q.stopped <= 1'b0;
+          flags_q.restart <= 1'b0;
+          flags_q.bme_halt <= 1'b0;
+          flags_q.pending <= 1'b1;
+        end
+
+        // Halt the queue if enabled when its function loses bus mastering
+        if (bme_fall[Func]) begin
+          flags_q.halted <= flags_q.halted || flags_q.enable;
+          flags_q.bme_halt <= flags_q.enable && !flags_q.halted;
+          flags_q.bme_fault <= flags_q.enable && !flags_q.halted;
+        end
+        if (bme_emit_o && emit_hit[q]) flags_q.bme_fault <= 1'b0;
+
+        // Clear the queue when its function is scrubbed
+        if (func_scrub_i[Func]) flags_q <= FlagsReset;
       end
     end
+
+    assign valid_q[q] = flags_q.valid;
+    assign tail_valid_q[q] = flags_q.tail_valid;
+    assign enable_q[q] = flags_q.enable;
+    assign halted_q[q] = flags_q.halted;
+    assign stopped_q[q] = flags_q.stopped;
+    assign pending_q[q] = flags_q.pending;
+    assign fetching_q[q] = flags_q.fetching;
+    assign nonempty_q[q] = flags_q.nonempty;
+    assign restart_q[q] = flags_q.restart;
+    assign bme_halt_q[q] = flags_q.bme_halt;
+    assign bme_fault_q[q] = flags_q.bme_fault;
+    assign log2_q[q] = flags_q.log2;
   end
 
   assign valid_o = valid_q;

@@ -35,15 +35,38 @@ module bsp_sched_quota
     output func_mask_t res_ok_o
 );
 
+  localparam int unsigned TagRetW = $clog2(NumRelease + 1);
+  localparam int unsigned LineRetW = $clog2(NumRelease * (2 ** ReqLinesW - 1) + 1);
+  localparam int unsigned TagDeltaW = TagRetW + 1;
+  localparam int unsigned LineDeltaW = LineRetW + 1;
+  localparam int unsigned DiffW = LineCountW + 2;
+
+  typedef logic [TagRetW-1:0] tag_ret_t;
+  typedef logic [LineRetW-1:0] line_ret_t;
+  typedef logic [ReqLinesW-1:0] need_t;
+  typedef logic signed [DiffW-1:0] diff_t;
+  typedef logic signed [TagDeltaW-1:0] tag_step_t;
+  typedef logic signed [LineDeltaW-1:0] line_step_t;
+
+  // Check that a request of need lines fits a signed room
+  function automatic logic fits(need_t need, diff_t room);
+    return !room[DiffW-1] && ((|room[DiffW-2:ReqLinesW]) || (need <= room[ReqLinesW-1:0]));
+  endfunction
+
   logic [NumFunc-1:0][TagCountW-1:0] tag_used_q, tag_held_q;
   logic [NumFunc-1:0][LineCountW-1:0] line_used_q, line_held_q;
   logic [TagCountW-1:0] tag_total_q, tag_shared_use_q;
   logic [LineCountW-1:0] line_total_q, line_shared_use_q;
   func_mask_t min_ok_q, own_q, res_ok_q, tag_from_shared_q;
-  logic [NumFunc-1:0][LineCountW-1:0] line_from_shared_q;
+  need_t [NumFunc-1:0] line_from_shared_q;
 
-  logic [NumFunc-1:0][TagCountW-1:0] tag_ret, tag_held_ret;
-  logic [NumFunc-1:0][LineCountW-1:0] line_ret, line_held_ret;
+  tag_ret_t [NumFunc-1:0] tag_ret, tag_held_ret;
+  line_ret_t [NumFunc-1:0] line_ret, line_held_ret;
+  tag_ret_t [NumRelease-1:0] port_tag_ret, port_tag_held_ret;
+  line_ret_t [NumRelease-1:0] port_line_ret, port_line_held_ret;
+  logic [NumRelease-1:0][TagCountW-1:0] port_tag_held;
+  logic [NumRelease-1:0][LineCountW-1:0] port_line_held;
+  logic [NumRelease-1:0][NumFunc-1:0] port_hit;
   logic [TagCountW-1:0] grant_tag_shared, tag_ret_total, tag_held_ret_total;
   logic [LineCountW-1:0] grant_lines, grant_line_shared, line_ret_total, line_held_ret_total;
   logic [NumRelease-1:0] first_of_func;
@@ -62,41 +85,63 @@ module bsp_sched_quota
     end
   end
 
-  // Sum returns per function
+  // Sum the returns of each function at its first port, shared holdings first
   always_comb begin
-    for (int unsigned f = 0; f < NumFunc; f++) begin
-      tag_ret[f]  = '0;
-      line_ret[f] = '0;
-      for (int unsigned p = 0; p < NumRelease; p++) begin
-        if (release_valid_q[p] && (release_q[p].func == func_t'(f))) begin
-          tag_ret[f]  = tag_ret[f] + TagCountW'(release_q[p].tag);
-          line_ret[f] = line_ret[f] + LineCountW'(release_q[p].lines);
+    for (int unsigned p = 0; p < NumRelease; p++) begin
+      first_of_func[p] = release_valid_q[p];
+      port_tag_ret[p]  = '0;
+      port_line_ret[p] = '0;
+      for (int unsigned q = 0; q < NumRelease; q++) begin
+        if (release_valid_q[q] && (release_q[q].func == release_q[p].func)) begin
+          if (q < p) first_of_func[p] = 1'b0;
+          port_tag_ret[p]  = port_tag_ret[p] + TagRetW'(release_q[q].tag);
+          port_line_ret[p] = port_line_ret[p] + LineRetW'(release_q[q].lines);
         end
       end
-      // Return shared holdings first
-      tag_held_ret[f]  = (tag_ret[f] < tag_held_q[f]) ? tag_ret[f] : tag_held_q[f];
-      line_held_ret[f] = (line_ret[f] < line_held_q[f]) ? line_ret[f] : line_held_q[f];
+      port_tag_held[p] = tag_held_q[release_q[p].func];
+      port_line_held[p] = line_held_q[release_q[p].func];
+      port_tag_held_ret[p] = (TagCountW'(port_tag_ret[p]) < port_tag_held[p])
+                             ? port_tag_ret[p] : TagRetW'(port_tag_held[p]);
+      port_line_held_ret[p] = (LineCountW'(port_line_ret[p]) < port_line_held[p])
+                              ? port_line_ret[p] : LineRetW'(port_line_held[p]);
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        port_hit[p][f] = first_of_func[p] && (release_q[p].func == func_t'(f));
+      end
     end
   end
 
-  // Count each returning function once in the totals
+  // Hand each function the sums of its first port
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      tag_ret[f] = '0;
+      line_ret[f] = '0;
+      tag_held_ret[f] = '0;
+      line_held_ret[f] = '0;
+      for (int unsigned p = 0; p < NumRelease; p++) begin
+        if (port_hit[p][f]) begin
+          tag_ret[f] |= port_tag_ret[p];
+          line_ret[f] |= port_line_ret[p];
+          tag_held_ret[f] |= port_tag_held_ret[p];
+          line_held_ret[f] |= port_line_held_ret[p];
+        end
+      end
+    end
+  end
+
+  // Count the totals
   always_comb begin
     tag_ret_total = '0;
     line_ret_total = '0;
     tag_held_ret_total = '0;
     line_held_ret_total = '0;
     for (int unsigned p = 0; p < NumRelease; p++) begin
-      first_of_func[p] = release_valid_q[p];
-      for (int unsigned q = 0; q < p; q++) begin
-        if (release_valid_q[q] && (release_q[q].func == release_q[p].func)) first_of_func[p] = 1'b0;
-      end
       if (release_valid_q[p]) begin
         tag_ret_total  = tag_ret_total + TagCountW'(release_q[p].tag);
         line_ret_total = line_ret_total + LineCountW'(release_q[p].lines);
       end
       if (first_of_func[p]) begin
-        tag_held_ret_total  = tag_held_ret_total + tag_held_ret[release_q[p].func];
-        line_held_ret_total = line_held_ret_total + line_held_ret[release_q[p].func];
+        tag_held_ret_total  = tag_held_ret_total + TagCountW'(port_tag_held_ret[p]);
+        line_held_ret_total = line_held_ret_total + LineCountW'(port_line_held_ret[p]);
       end
     end
   end
@@ -110,8 +155,24 @@ module bsp_sched_quota
       if (grant_onehot_i[f]) begin
         grant_lines |= LineCountW'(need_lines_i[f]);
         grant_tag_shared |= TagCountW'(tag_from_shared_q[f]);
-        grant_line_shared |= line_from_shared_q[f];
+        grant_line_shared |= LineCountW'(line_from_shared_q[f]);
       end
+    end
+  end
+
+  // Form each function's change as a small signed step before the wide add
+  tag_step_t [NumFunc-1:0] tag_used_step, tag_held_step;
+  line_step_t [NumFunc-1:0] line_used_step, line_held_step;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      logic grant;
+      grant = grant_valid_i && grant_onehot_i[f];
+      tag_used_step[f] = TagDeltaW'(grant) - TagDeltaW'(tag_ret[f]);
+      tag_held_step[f] = TagDeltaW'(grant && tag_from_shared_q[f]) - TagDeltaW'(tag_held_ret[f]);
+      line_used_step[f] = (grant ? LineDeltaW'(need_lines_i[f]) : '0) - LineDeltaW'(line_ret[f]);
+      line_held_step[f] = (grant ? LineDeltaW'(line_from_shared_q[f]) : '0)
+                          - LineDeltaW'(line_held_ret[f]);
     end
   end
 
@@ -128,17 +189,10 @@ module bsp_sched_quota
       line_shared_use_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFunc; f++) begin
-        if (grant_valid_i && grant_onehot_i[f]) begin
-          tag_used_q[f]  <= tag_used_q[f] + TagCountW'(1) - tag_ret[f];
-          line_used_q[f] <= line_used_q[f] + LineCountW'(need_lines_i[f]) - line_ret[f];
-          tag_held_q[f]  <= tag_held_q[f] - tag_held_ret[f] + TagCountW'(tag_from_shared_q[f]);
-          line_held_q[f] <= line_held_q[f] - line_held_ret[f] + line_from_shared_q[f];
-        end else begin
-          tag_used_q[f]  <= tag_used_q[f] - tag_ret[f];
-          line_used_q[f] <= line_used_q[f] - line_ret[f];
-          tag_held_q[f]  <= tag_held_q[f] - tag_held_ret[f];
-          line_held_q[f] <= line_held_q[f] - line_held_ret[f];
-        end
+        tag_used_q[f]  <= tag_used_q[f] + TagCountW'($signed(tag_used_step[f]));
+        tag_held_q[f]  <= tag_held_q[f] + TagCountW'($signed(tag_held_step[f]));
+        line_used_q[f] <= line_used_q[f] + LineCountW'($signed(line_used_step[f]));
+        line_held_q[f] <= line_held_q[f] + LineCountW'($signed(line_held_step[f]));
       end
       tag_total_q <= tag_total_q + TagCountW'(grant_valid_i) - tag_ret_total;
       line_total_q <= line_total_q + (grant_valid_i ? grant_lines : '0) - line_ret_total;
@@ -149,35 +203,46 @@ module bsp_sched_quota
     end
   end
 
-  // Admission per function
+  // Find the rooms shared by every function
+  logic tag_total_ok, tag_shared_room;
+  diff_t line_total_room, line_shared_room;
+
+  always_comb begin
+    tag_total_ok = tag_total_q < TagCountW'(NumDataTag);
+    tag_shared_room = tag_shared_use_q < tag_shared_i;
+    line_total_room = diff_t'(NumLine) - diff_t'(line_total_q);
+    line_shared_room = diff_t'(line_shared_i) - diff_t'(line_shared_use_q);
+  end
+
+  // Admit each function by comparing its need with the room left below each limit
   func_mask_t min_ok_d, own_d, res_ok_d, tag_from_shared_d;
-  logic [NumFunc-1:0][LineCountW-1:0] line_from_shared_d;
+  need_t [NumFunc-1:0] line_from_shared_d;
 
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
-      logic tag_guar, tag_own, tag_total_ok, tag_shared_ok;
+      logic tag_guar, tag_own, tag_shared_ok;
       logic line_guar, line_own, line_total_ok, line_shared_ok;
-      logic [LineCountW:0] line_need, line_floor, line_over;
+      diff_t min_room, max_room;
+      need_t need, line_over;
+      need = need_lines_i[f];
       tag_guar = tag_used_q[f] < TagCountW'(tag_min_i[f]);
       tag_own = !tag_guar && (tag_used_q[f] >= TagCountW'(tag_max_i[f]));
-      tag_total_ok = tag_total_q < TagCountW'(NumDataTag);
-      tag_shared_ok = tag_guar || (tag_shared_use_q < tag_shared_i);
-      line_need = (LineCountW + 1)'(line_used_q[f]) + (LineCountW + 1)'(need_lines_i[f]);
-      line_guar = line_need <= (LineCountW + 1)'(line_min_i[f]);
-      line_floor = (line_used_q[f] > LineCountW'(line_min_i[f]))
-                   ? (LineCountW + 1)'(line_used_q[f]) : (LineCountW + 1)'(line_min_i[f]);
-      line_over = line_guar ? '0 : line_need - line_floor;
-      line_own = !line_guar && (line_need > (LineCountW + 1)'(line_max_i[f]));
-      line_total_ok = (LineCountW + 1)'(line_total_q) + (LineCountW + 1)'(need_lines_i[f])
-                      <= (LineCountW + 1)'(NumLine);
-      line_shared_ok = line_guar || ((LineCountW + 1)'(line_shared_use_q) + line_over
-                                     <= (LineCountW + 1)'(line_shared_i));
+      tag_shared_ok = tag_guar || tag_shared_room;
+      min_room = diff_t'(line_min_i[f]) - diff_t'(line_used_q[f]);
+      max_room = diff_t'(line_max_i[f]) - diff_t'(line_used_q[f]);
+      line_guar = fits(need, min_room);
+      if (line_guar) line_over = '0;
+      else if (min_room[DiffW-1]) line_over = need;
+      else line_over = need - min_room[ReqLinesW-1:0];
+      line_own = !line_guar && !fits(need, max_room);
+      line_total_ok = fits(need, line_total_room);
+      line_shared_ok = line_guar || fits(line_over, line_shared_room);
       min_ok_d[f] = tag_guar && line_guar && tag_total_ok && line_total_ok;
       own_d[f] = tag_own || line_own;
       res_ok_d[f] = !(tag_own || line_own) && tag_total_ok && line_total_ok && tag_shared_ok
                     && line_shared_ok;
       tag_from_shared_d[f] = !tag_guar;
-      line_from_shared_d[f] = LineCountW'(line_over);
+      line_from_shared_d[f] = line_over;
     end
   end
 
@@ -209,8 +274,8 @@ module bsp_sched_quota
   `BSP_ASSERT(QuotaGrantOneHot, grant_valid_i |-> $onehot(grant_onehot_i))
   `BSP_ASSERT(QuotaGrantAdmitted, grant_valid_i |-> (grant_onehot_i & ~res_ok_q) == '0)
   for (genvar f = 0; f < NumFunc; f++) begin : g_func
-    `BSP_ASSERT(QuotaTagReturnHeld, tag_ret[f] <= tag_used_q[f])
-    `BSP_ASSERT(QuotaLineReturnHeld, line_ret[f] <= line_used_q[f])
+    `BSP_ASSERT(QuotaTagReturnHeld, TagCountW'(tag_ret[f]) <= tag_used_q[f])
+    `BSP_ASSERT(QuotaLineReturnHeld, LineCountW'(line_ret[f]) <= line_used_q[f])
     `BSP_ASSERT(QuotaTagHeldInUse, tag_held_q[f] <= tag_used_q[f])
     `BSP_ASSERT(QuotaLineHeldInUse, line_held_q[f] <= line_used_q[f])
   end
