@@ -1135,6 +1135,10 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off, a lookup that needs a table read faults.
 
+The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. When a level 0 read returns, every valid leaf among its eight entries is placed in the 4 KiB cache, so a copy that moves through consecutive pages needs one table read for every 32 KiB. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
+
+The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a leaf that has been used once, else into an entry not used yet, else into any way. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB regions it overlaps.
+
 In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. After reset a function translates with MF_XLAT_ROOT at 0, so you must program the root or set BYPASS before the function's first copy.
 
 Changes to MF_XLAT_ROOT, MF_XLAT_CTRL and the tables themselves are seen by the block only after an invalidation that covers them completes. Until then, cached leaves and translations held by requests in progress can still be used.
@@ -1149,7 +1153,7 @@ You set a queue up with QR_DESC_BASE, QR_CPL_BASE and QR_CTRL (ENABLE, LOG2_SIZE
 
 The block reads descriptors through the function's translation with read permission, in reads of 32 to 256 bytes that start on a descriptor boundary. A fetch never crosses a 256-byte host boundary or the end of the ring and is never longer than the function's MRRS. A function has at most 4 fetches outstanding and holds at most 64 descriptors at once, and every function is guaranteed room for 4. The block may read a ring position more than once, for example after a restart.
 
-Each descriptor runs as one copy. Descriptors of one function and direction start in queue order, and the H2D and D2H descriptors of one function run side by side, even from one queue. When a descriptor is done, its record is written through the translation with write permission. An H2D descriptor is done when every AXI write response of its requests has returned. A D2H descriptor is done when every one of its write TLPs has been accepted on RQ. Records of one queue are written in ring order, and after a record's header has been accepted on RQ, the queue's vector gets an MSI-X event if the descriptor's irq bit is set. QR_HEAD advances past a descriptor when its record header is accepted.
+Each descriptor runs as one copy. Descriptors of one function and direction start in queue order, and the H2D and D2H descriptors of one function run side by side, even from one queue. When a descriptor is done, its record is written through the translation with write permission. An H2D descriptor is done when every AXI write response of its requests has returned. A D2H descriptor is done when every one of its write TLPs has been accepted on RQ. A write TLP counts as accepted when its header is, and its payload may still be on the data channel. Because the controller keeps PCIe ordering, a read issued after that header still sees the written bytes. Records of one queue are written in ring order, and after a record's header has been accepted on RQ, the queue's vector gets an MSI-X event if the descriptor's irq bit is set. QR_HEAD advances past a descriptor when its record header is accepted.
 
 A descriptor with length 0 does no copy and gets a record with status OK in its turn. A fenced descriptor issues no request (no RQ read for H2D, no AXI read for D2H) until every earlier descriptor of its queue is done.
 

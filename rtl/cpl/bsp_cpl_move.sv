@@ -345,39 +345,62 @@ module bsp_cpl_move
   end
 
 `ifndef SYNTHESIS
-  // Track burst lengths
+  // Pair W bursts with AW lengths in order. The subordinate may take a whole W burst before its
+  // address, so lengths wait on whichever side came first.
   logic [7:0] aw_lens_q[$];
+  logic [8:0] w_lens_q[$];
   logic [8:0] w_beats_q;
-  logic w_len_ok;
+  logic aw_fire, w_end, w_len_ok, aw_len_ok;
+
+  assign aw_fire = axi_awvalid_o && axi_awready_i;
+  assign w_end = axi_wvalid_o && axi_wready_i && axi_wlast_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_lens_q.delete();
+      w_lens_q.delete();
       w_beats_q <= '0;
     end else begin
-      if (axi_awvalid_o && axi_awready_i) aw_lens_q.push_back(axi_awlen_o);
-      if (axi_wvalid_o && axi_wready_i) begin
-        if (axi_wlast_o) begin
-          w_beats_q <= '0;
-          if (aw_lens_q.size() != 0) void'(aw_lens_q.pop_front());
-        end else begin
-          w_beats_q <= w_beats_q + 1'b1;
+      if (aw_fire && w_end) begin
+        if (aw_lens_q.size() != 0) begin
+          void'(aw_lens_q.pop_front());
+          aw_lens_q.push_back(axi_awlen_o);
+        end else if (w_lens_q.size() != 0) begin
+          void'(w_lens_q.pop_front());
+          w_lens_q.push_back(w_beats_q);
         end
+      end else if (aw_fire) begin
+        if (w_lens_q.size() != 0) void'(w_lens_q.pop_front());
+        else aw_lens_q.push_back(axi_awlen_o);
+      end else if (w_end) begin
+        if (aw_lens_q.size() != 0) void'(aw_lens_q.pop_front());
+        else w_lens_q.push_back(w_beats_q);
       end
+      if (axi_wvalid_o && axi_wready_i) w_beats_q <= axi_wlast_o ? '0 : w_beats_q + 1'b1;
     end
   end
 
   always_comb begin
-    w_len_ok = 1'b1;
+    logic check;
+    logic [8:0] len;
+    check = 1'b0;
+    len = '0;
     if (aw_lens_q.size() != 0) begin
-      w_len_ok = axi_wlast_o == (w_beats_q == 9'(aw_lens_q[0]));
+      check = 1'b1;
+      len = 9'(aw_lens_q[0]);
+    end else if (aw_fire && w_lens_q.size() == 0) begin
+      check = 1'b1;
+      len = 9'(axi_awlen_o);
     end
+    w_len_ok = !check || (w_beats_q <= len && axi_wlast_o == (w_beats_q == len));
+    aw_len_ok = (w_lens_q.size() == 0) || (w_lens_q[0] == 9'(axi_awlen_o));
   end
 
   `BSP_ASSERT_STABLE(AwStable, axi_awvalid_o, axi_awready_i, {axi_awaddr_o, axi_awlen_o, axi_awid_o
                      })
   `BSP_ASSERT_STABLE(WStable, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wstrb_o, axi_wlast_o})
   `BSP_ASSERT(WCountMatchesLen, axi_wvalid_o |-> w_len_ok)
+  `BSP_ASSERT(AwLenMatchesW, axi_awvalid_o && axi_awready_i |-> aw_len_ok)
   `BSP_ASSERT(AwInsidePage, axi_awvalid_o |-> 32'(axi_awaddr_o[11:6]) + 32'(axi_awlen_o) < 64)
   `BSP_ASSERT(JobNoOverflow, job_push_i |-> job_count_q != JobCountW'(JobDepth))
   `BSP_ASSERT(AwNoOverflow, aw_push_i |-> aw_ready)

@@ -407,6 +407,7 @@ package bsp_pkg;
   typedef struct packed {
     hdr_t hdr;
     func_t func;
+    queue_t qnum;
     logic translated;
     func_t xfunc;
     logic perm_ok;

@@ -493,6 +493,7 @@ module bsp_queue_retire
   assign rec_hdr_o = '{
           hdr: mem_hdr(rec_pa_q[send_id], 13'd16, 1'b1, 8'h00),
           func: rec_func_q[send_id],
+          qnum: qid_queue(rec_qid_q[send_id]),
           translated: 1'b1,
           xfunc: rec_xfunc_q[send_id],
           perm_ok: rec_write_q[send_id],

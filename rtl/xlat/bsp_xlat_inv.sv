@@ -60,6 +60,11 @@ module bsp_xlat_inv
   logic batch_all_q, batch_all_d;
   set_t sweep_set_q, sweep_set_d;
   logic [SetW:0] sweep_left_q, sweep_left_d;
+  logic [2*SetW-1:0] sweep_page_q, sweep_page_d;
+  func_t sweep_func_q, sweep_func_d;
+  logic sweep_range_q, sweep_range_d;
+  logic [1:0] sweep_pointers_q, sweep_pointers_d;
+  logic [2*SetW-1:0] first_region, last_region;
 
   func_mask_t epoch_q;
   func_mask_t draining_q;
@@ -99,6 +104,9 @@ module bsp_xlat_inv
   assign take_head = state_q == INV_IDLE && head_ok && (requests == '0 || merge_head);
   assign cmd_pop_o = take_head;
 
+  assign first_region = scope_q.first[2*SetW-1:0] & RegionLowMask;
+  assign last_region = scope_q.last[2*SetW-1:0] & RegionLowMask;
+
   // Saturate the range end at the top of the IOVA space
   assign last_sum = {1'b0, scope_q.first} + (PageW + 1)'(pages_q);
 
@@ -112,6 +120,10 @@ module bsp_xlat_inv
     batch_all_d = batch_all_q;
     sweep_set_d = sweep_set_q;
     sweep_left_d = sweep_left_q;
+    sweep_page_d = sweep_page_q;
+    sweep_func_d = sweep_func_q;
+    sweep_range_d = sweep_range_q;
+    sweep_pointers_d = sweep_pointers_q;
     flip = '0;
     unique case (state_q)
       INV_IDLE: begin
@@ -132,17 +144,25 @@ module bsp_xlat_inv
           batch_req_d = '0;
           batch_pf_d = head_all ? '0 : head_func;
           batch_all_d = head_all;
+          sweep_func_d = cmd_i.func;
           state_d = INV_PREP;
         end
       end
       INV_PREP: begin
         scope_d.last = last_sum[PageW] ? '1 : last_sum[PageW-1:0];
+        // Visit the table pointer sets of the first and last region of a short range, then the
+        // set of each of its pages. A long range or a whole function visits every set.
+        sweep_page_d = scope_q.first[2*SetW-1:0];
         if (scope_q.range && pages_q < 16'(Leaf4kSets)) begin
-          sweep_set_d  = scope_q.first[SetW-1:0];
+          sweep_set_d = leaf_set(sweep_func_q, first_region);
           sweep_left_d = (SetW + 1)'(pages_q);
+          sweep_range_d = 1'b1;
+          sweep_pointers_d = 2'd2;
         end else begin
-          sweep_set_d  = '0;
+          sweep_set_d = '0;
           sweep_left_d = (SetW + 1)'(Leaf4kSets - 1);
+          sweep_range_d = 1'b0;
+          sweep_pointers_d = 2'd0;
         end
         state_d = INV_MARK;
       end
@@ -150,8 +170,15 @@ module bsp_xlat_inv
         state_d = INV_SWEEP;
       end
       INV_SWEEP: begin
-        if (sweep_ready_i) begin
-          sweep_set_d  = sweep_set_q + 1'b1;
+        if (sweep_ready_i && sweep_pointers_q == 2'd2) begin
+          sweep_set_d = leaf_set(sweep_func_q, last_region);
+          sweep_pointers_d = 2'd1;
+        end else if (sweep_ready_i && sweep_pointers_q == 2'd1) begin
+          sweep_set_d = leaf_set(sweep_func_q, sweep_page_q);
+          sweep_pointers_d = 2'd0;
+        end else if (sweep_ready_i) begin
+          sweep_page_d = sweep_page_q + 1'b1;
+          sweep_set_d  = sweep_range_q ? leaf_set(sweep_func_q, sweep_page_d) : sweep_set_q + 1'b1;
           sweep_left_d = sweep_left_q - 1'b1;
           if (sweep_left_q == '0) state_d = INV_SETTLE;
         end
@@ -177,6 +204,10 @@ module bsp_xlat_inv
       batch_all_q <= 1'b0;
       sweep_set_q <= '0;
       sweep_left_q <= '0;
+      sweep_page_q <= '0;
+      sweep_func_q <= '0;
+      sweep_range_q <= 1'b0;
+      sweep_pointers_q <= '0;
     end else begin
       state_q <= state_d;
       scope_q <= scope_d;
@@ -186,6 +217,10 @@ module bsp_xlat_inv
       batch_all_q <= batch_all_d;
       sweep_set_q <= sweep_set_d;
       sweep_left_q <= sweep_left_d;
+      sweep_page_q <= sweep_page_d;
+      sweep_func_q <= sweep_func_d;
+      sweep_range_q <= sweep_range_d;
+      sweep_pointers_q <= sweep_pointers_d;
     end
   end
 

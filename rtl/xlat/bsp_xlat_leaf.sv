@@ -11,13 +11,17 @@ module bsp_xlat_leaf
 
     // First stage: read the set
     input logic  read_i,
+    input set_t  set_i,
     input func_t func_i,
-    input page_t page_i,
+    input logic  pointer_i,
+    input vtag_t vtag_i,
 
     // Third stage: result and commit
     output logic        hit_o,
     output leaf_entry_t hit_entry_o,
+    input  logic        touch_i,
     input  logic        fill_i,
+    input  logic        fill_need_i,
     input  ppn_t        fill_ppn_i,
     input  logic        fill_read_i,
     input  logic        fill_write_i,
@@ -33,6 +37,8 @@ module bsp_xlat_leaf
   typedef logic [WayW-1:0] way_t;
 
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] valid_q;
+  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] used_q;
+  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] hot_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_d;
   logic [NumFunc-1:0][Leaf4kWays-1:0] removed_by_func;
@@ -41,29 +47,31 @@ module bsp_xlat_leaf
   way_t rotate_q;
 
   logic p2_read_q;
+  set_t p2_set_q;
   func_t p2_func_q;
-  page_t p2_page_q;
-  way_mask_t p2_valid_q;
+  logic p2_pointer_q;
+  vtag_t p2_vtag_q;
+  way_mask_t p2_valid_q, p2_used_q, p2_hot_q;
 
-  logic p3_read_q;
+  logic  p3_read_q;
+  set_t  p3_set_q;
   func_t p3_func_q;
-  page_t p3_page_q;
-  way_mask_t p3_valid_q, p3_hit_q, p3_own_q, p3_clear_q;
+  logic  p3_pointer_q;
+  vtag_t p3_vtag_q;
+  way_mask_t p3_valid_q, p3_used_q, p3_hot_q, p3_hit_q, p3_own_q, p3_clear_q;
   leaf_entry_t [Leaf4kWays-1:0] p3_way_q;
 
   leaf_entry_t [Leaf4kWays-1:0] way_data;
   way_mask_t hit, own, clear;
   set_t read_set, p3_set;
-  vtag_t p2_vtag, p3_vtag;
 
-  way_mask_t victim_mask, hit_pick, own_pick, free_pick, removed;
+  way_mask_t victim_mask, hit_pick, own_pick, free_pick, spent_pick, fresh_pick, removed;
+  way_mask_t spent, fresh;
   logic fill_write, added;
   leaf_entry_t fill_entry;
 
-  assign read_set = page_i[SetW-1:0];
-  assign p2_vtag  = p2_page_q[PageW-1:SetW];
-  assign p3_set   = p3_page_q[SetW-1:0];
-  assign p3_vtag  = p3_page_q[PageW-1:SetW];
+  assign read_set = set_i;
+  assign p3_set   = p3_set_q;
 
   // Hold tags and data in one RAM per way
   for (genvar w = 0; w < Leaf4kWays; w++) begin : g_way
@@ -84,49 +92,68 @@ module bsp_xlat_leaf
   // Snapshot valid bits with the RAM read, so both show the same moment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_read_q  <= 1'b0;
-      p2_func_q  <= '0;
-      p2_page_q  <= '0;
+      p2_read_q <= 1'b0;
+      p2_set_q <= '0;
+      p2_func_q <= '0;
+      p2_pointer_q <= 1'b0;
+      p2_vtag_q <= '0;
       p2_valid_q <= '0;
+      p2_used_q <= '0;
+      p2_hot_q <= '0;
     end else begin
-      p2_read_q  <= read_i;
-      p2_func_q  <= func_i;
-      p2_page_q  <= page_i;
+      p2_read_q <= read_i;
+      p2_set_q <= read_set;
+      p2_func_q <= func_i;
+      p2_pointer_q <= pointer_i;
+      p2_vtag_q <= vtag_i;
       p2_valid_q <= valid_q[read_set];
+      p2_used_q <= used_q[read_set];
+      p2_hot_q <= hot_q[read_set];
     end
   end
 
-  // Compare tags of all ways
+  // Compare tags of all ways. A pointer is cleared by a range that overlaps its region.
   always_comb begin
     for (int unsigned w = 0; w < Leaf4kWays; w++) begin
-      page_t way_page;
-      way_page = {way_data[w].vtag, p2_page_q[SetW-1:0]};
-      hit[w] = p2_valid_q[w] && way_data[w].func == p2_func_q && way_data[w].vtag == p2_vtag;
+      page_t way_page, way_last;
+      way_page = leaf_page(p2_set_q, way_data[w].func, way_data[w].vtag);
+      way_last = way_data[w].pointer ? {way_page[PageW-1:LevelIndexW], {LevelIndexW{1'b1}}}
+                                     : way_page;
+      hit[w] = p2_valid_q[w] && way_data[w].func == p2_func_q
+            && way_data[w].pointer == p2_pointer_q && way_data[w].vtag == p2_vtag_q;
       own[w] = p2_valid_q[w] && way_data[w].func == p2_func_q;
-      clear[w] = p2_valid_q[w] && scope_i.mask[way_data[w].func] &&
-          page_in_range(scope_i.range, scope_i.first, scope_i.last, way_page);
+      clear[w] = p2_valid_q[w] && scope_i.mask[way_data[w].func]
+              && (!scope_i.range || (way_last >= scope_i.first && way_page <= scope_i.last));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p3_read_q  <= 1'b0;
-      p3_func_q  <= '0;
-      p3_page_q  <= '0;
+      p3_read_q <= 1'b0;
+      p3_set_q <= '0;
+      p3_func_q <= '0;
+      p3_pointer_q <= 1'b0;
+      p3_vtag_q <= '0;
       p3_valid_q <= '0;
-      p3_hit_q   <= '0;
-      p3_own_q   <= '0;
+      p3_used_q <= '0;
+      p3_hot_q <= '0;
+      p3_hit_q <= '0;
+      p3_own_q <= '0;
       p3_clear_q <= '0;
-      p3_way_q   <= '0;
+      p3_way_q <= '0;
     end else begin
-      p3_read_q  <= p2_read_q;
-      p3_func_q  <= p2_func_q;
-      p3_page_q  <= p2_page_q;
+      p3_read_q <= p2_read_q;
+      p3_set_q <= p2_set_q;
+      p3_func_q <= p2_func_q;
+      p3_pointer_q <= p2_pointer_q;
+      p3_vtag_q <= p2_vtag_q;
       p3_valid_q <= p2_valid_q;
-      p3_hit_q   <= p2_read_q ? hit : '0;
-      p3_own_q   <= own;
+      p3_used_q <= p2_used_q;
+      p3_hot_q <= p2_hot_q;
+      p3_hit_q <= p2_read_q ? hit : '0;
+      p3_own_q <= own;
       p3_clear_q <= clear;
-      p3_way_q   <= way_data;
+      p3_way_q <= way_data;
     end
   end
 
@@ -144,8 +171,14 @@ module bsp_xlat_leaf
 
   assign hit_o = p3_hit_q != '0;
 
-  // Choose where a fill goes: its own key, else an own way at the cap, else a free or rotating way
+  // Choose where a fill goes: its own key, else an own way at the cap, else a free way, a way
+  // already used once, a way filled but not used yet, and last a rotating way. Leaves of a
+  // sequential copy are used once, so this keeps the rest of a group and pages used often.
+  assign spent = p3_valid_q & p3_used_q & ~p3_hot_q;
+  assign fresh = p3_valid_q & ~p3_used_q & ~p3_hot_q;
   assign own_pick = pick_rotated(p3_own_q, rotate_q);
+  assign spent_pick = pick_rotated(spent, rotate_q);
+  assign fresh_pick = pick_rotated(fresh, rotate_q);
 
   always_comb begin
     free_pick = '0;
@@ -163,6 +196,10 @@ module bsp_xlat_leaf
       fill_write  = fill_i && p3_own_q != '0;
     end else if (p3_valid_q != '1) begin
       victim_mask = free_pick;
+    end else if (spent != '0) begin
+      victim_mask = spent_pick;
+    end else if (fresh != '0) begin
+      victim_mask = fresh_pick;
     end else begin
       victim_mask = way_mask_t'(1) << rotate_q;
     end
@@ -170,7 +207,8 @@ module bsp_xlat_leaf
 
   assign fill_entry = '{
           func: p3_func_q,
-          vtag: p3_vtag,
+          pointer: p3_pointer_q,
+          vtag: p3_vtag_q,
           ppn: fill_ppn_i,
           read: fill_read_i,
           write: fill_write_i
@@ -188,6 +226,23 @@ module bsp_xlat_leaf
       if (sweep_i) valid_q[p3_set] <= valid_q[p3_set] & ~p3_clear_q;
       else if (fill_write) valid_q[p3_set] <= valid_q[p3_set] | victim_mask;
       rotate_q <= rotate_q + 1'b1;
+    end
+  end
+
+  // Track use for the victim choice: a hit marks a way used, a second hit marks it hot. A new
+  // leaf starts unused unless its walk answered the lookup that asked for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      hot_q  <= '0;
+    end else if (added) begin
+      used_q[p3_set] <= (used_q[p3_set] & ~victim_mask) | (fill_need_i ? victim_mask : '0);
+      hot_q[p3_set]  <= hot_q[p3_set] & ~victim_mask;
+    end else if (fill_write && fill_need_i) begin
+      used_q[p3_set] <= used_q[p3_set] | victim_mask;
+    end else if (touch_i && p3_hit_q != '0) begin
+      used_q[p3_set] <= used_q[p3_set] | hit_pick;
+      hot_q[p3_set]  <= hot_q[p3_set] | (used_q[p3_set] & hit_pick);
     end
   end
 
@@ -228,6 +283,7 @@ module bsp_xlat_leaf
   `BSP_ASSERT(LeafHitOwnFunc, hit_o |-> hit_entry_o.func == p3_func_q)
   `BSP_ASSERT(LeafOneHit, $countones(p3_hit_q) <= 1)
   `BSP_ASSERT(LeafFillOrSweep, !(fill_i && sweep_i))
+  `BSP_ASSERT(LeafTouchAlone, touch_i |-> !fill_i && !sweep_i)
   `BSP_ASSERT(LeafCommitAfterRead, (fill_i || sweep_i) |-> p3_read_q)
   `BSP_ASSERT(
       LeafCapKept,

@@ -103,6 +103,8 @@ module bsp_xlat_lookup
     logic bypass;
     walker_t walker;
     logic last;
+    logic need;
+    logic pointer;
     ppn_t ppn;
     logic fill_read;
     logic fill_write;
@@ -119,12 +121,15 @@ module bsp_xlat_lookup
 
   // Slots
   slot_state_e [NumLookupSlot-1:0] slot_state_q;
+  slot_mask_t slot_probe_q;
   walker_t [NumLookupSlot-1:0] slot_walker_q;
   slot_t [NumLookupSlot-1:0] slot_q;
 
   // Pipeline
   op_t p1_q, p2_q, p3_q;
+  set_t p2_set_q;
   walker_mask_t p3_merge_q;
+  walker_mask_t walker_retry_q;
   ppn_t p3_root_q;
   client_t client_pointer_q;
 
@@ -142,7 +147,8 @@ module bsp_xlat_lookup
   logic client_any;
   op_t p0_op;
   func_mask_t epoch_next;
-  set_t p1_set, p2_set, fill_set;
+  set_t p1_hashed, p1_set, p2_set, fill_low;
+  page_t p1_key;
   logic p1_modifies, p2_modifies;
   logic sweep_blocked, fill_blocked;
   walker_mask_t merge_match;
@@ -155,7 +161,7 @@ module bsp_xlat_lookup
   logic stale_now, epoch_ok, range_fault;
   walker_mask_t merge_now;
   walker_t merge_index, free_walker;
-  logic respond, attach, wait_walker, start;
+  logic upper_fine, respond, attach, wait_walker, start, probe;
   walker_t attach_walker;
   xlat_rsp_t rsp;
   walk_result_t result;
@@ -185,10 +191,18 @@ module bsp_xlat_lookup
     return leaf;
   endfunction
 
+  // Register the walkers whose result will be discarded. A slot on one is answered with a retry
+  // without waiting for the walk's table read, which teardown must not wait for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) walker_retry_q <= '0;
+    else walker_retry_q <= walker_retry_i & ~walker_free_i;
+  end
+
   // Find slots that need the pipeline
   always_comb begin
     for (int unsigned s = 0; s < NumLookupSlot; s++) begin
-      respond_ready[s] = slot_state_q[s] == SL_ATTACHED && walker_done_i[slot_walker_q[s]];
+      respond_ready[s] = slot_state_q[s] == SL_ATTACHED
+                      && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
       waiting[s] = slot_state_q[s] == SL_WAITING;
       free_slot[s] = slot_state_q[s] == SL_FREE;
     end
@@ -229,16 +243,24 @@ module bsp_xlat_lookup
     end
   end
 
+  // Key a probe or a pointer fill by the first page of the 2 MiB region
+  assign p1_key = p1_q.pointer ? {p1_q.iova[IovaW-1:PageShift+LevelIndexW], LevelIndexW'(0)}
+                               : p1_q.iova[IovaW-1:PageShift];
+
   // Hold a fill or sweep while another one to its set is in the next two stages, because its
   // RAM read would not see that write
-  assign p1_set = p1_q.iova[PageShift+:SetW];
-  assign p2_set = p2_q.iova[PageShift+:SetW];
+  assign p1_hashed = leaf_set(p1_q.func, p1_key[2*SetW-1:0]);
+  assign p1_set = p1_q.kind == OP_SWEEP ? p1_q.iova[PageShift+:SetW] : p1_hashed;
+  assign p2_set = p2_set_q;
   assign p1_modifies = p1_q.valid && (p1_q.kind == OP_FILL || p1_q.kind == OP_SWEEP);
   assign p2_modifies = p2_q.valid && (p2_q.kind == OP_FILL || p2_q.kind == OP_SWEEP);
-  assign fill_set = leaf_fill_i.page[SetW-1:0];
   assign sweep_blocked = (p1_modifies && p1_set == sweep_set_i)
                       || (p2_modifies && p2_set == sweep_set_i);
-  assign fill_blocked = (p1_modifies && p1_set == fill_set) || (p2_modifies && p2_set == fill_set);
+
+  // Compare a fill against its group base, so the picked leaf only meets the last compare
+  assign fill_low = set_t'(leaf_fill_i.page[GroupIndexW-1:0]);
+  assign fill_blocked = (p1_modifies && (p1_set ^ leaf_fill_i.group_set) == fill_low)
+                     || (p2_modifies && (p2_set ^ leaf_fill_i.group_set) == fill_low);
 
   // Choose one operation per cycle
   assign take_respond = respond_any;
@@ -262,6 +284,8 @@ module bsp_xlat_lookup
       p0_op.kind = OP_FILL;
       p0_op.walker = leaf_fill_i.walker;
       p0_op.last = leaf_fill_i.last;
+      p0_op.need = leaf_fill_i.need;
+      p0_op.pointer = leaf_fill_i.pointer;
       p0_op.func = leaf_fill_i.func;
       p0_op.iova[IovaW-1:PageShift] = leaf_fill_i.page;
       p0_op.ppn = leaf_fill_i.ppn;
@@ -270,6 +294,7 @@ module bsp_xlat_lookup
     end else begin
       p0_op.kind = OP_LOOKUP;
       p0_op.slot = take_replay ? replay_slot : free_index;
+      p0_op.pointer = take_replay && slot_probe_q[replay_slot];
     end
     if (take_respond || take_replay) begin
       p0_op.client = slot_q[p0_op.slot].client;
@@ -301,11 +326,15 @@ module bsp_xlat_lookup
       .clk_i,
       .rst_ni,
       .read_i      (p1_q.valid && p1_q.kind != OP_RESPOND),
+      .set_i       (p1_set),
       .func_i      (p1_q.func),
-      .page_i      (p1_q.iova[IovaW-1:PageShift]),
+      .pointer_i   (p1_q.pointer),
+      .vtag_i      (p1_key[PageW-1:SetW]),
       .hit_o       (leaf_hit),
       .hit_entry_o (leaf_entry),
+      .touch_i     (p3_q.valid && p3_q.kind == OP_LOOKUP && !p3_q.pointer),
       .fill_i      (p3_q.valid && p3_q.kind == OP_FILL && walker_fill_ok_i[p3_q.walker]),
+      .fill_need_i (p3_q.need),
       .fill_ppn_i  (p3_q.ppn),
       .fill_read_i (p3_q.fill_read),
       .fill_write_i(p3_q.fill_write),
@@ -331,6 +360,7 @@ module bsp_xlat_lookup
       p1_q <= '0;
       p2_q <= '0;
       p3_q <= '0;
+      p2_set_q <= '0;
       p3_merge_q <= '0;
       p3_root_q <= '0;
       client_pointer_q <= '0;
@@ -340,6 +370,7 @@ module bsp_xlat_lookup
       p1_q <= p0_op;
       p2_q <= p1_q;
       p3_q <= p2_q;
+      p2_set_q <= p1_set;
       p2_q.epoch <= epoch_i[p1_q.func];
       p2_q.bypass <= bypass_i[p1_q.func];
       if (mark_i && scope_i.mask[p1_q.func]) p2_q.stale <= 1'b1;
@@ -357,6 +388,7 @@ module bsp_xlat_lookup
   assign epoch_ok = p3_q.epoch == epoch_next[p3_q.func];
   assign range_fault = p3_q.iova[HostAddrW-1:IovaW] != '0;
   assign merge_now = p3_merge_q & walker_mergeable_i;
+  assign upper_fine = upper_hit_i && !upper_i.coarse;
 
   always_comb begin
     merge_index = '0;
@@ -374,6 +406,7 @@ module bsp_xlat_lookup
     attach = 1'b0;
     wait_walker = 1'b0;
     start = 1'b0;
+    probe = 1'b0;
     attach_walker = '0;
     found = 1'b0;
     found_size = LEAF_4K;
@@ -394,7 +427,7 @@ module bsp_xlat_lookup
         found_write = 1'b1;
       end else if (range_fault) begin
         rsp.fault = XF_RANGE;
-      end else if (leaf_hit) begin
+      end else if (leaf_hit && !p3_q.pointer) begin
         found = 1'b1;
         found_ppn = leaf_entry.ppn;
         found_read = leaf_entry.read;
@@ -406,10 +439,13 @@ module bsp_xlat_lookup
         found_read = large_i.read;
         found_write = large_i.write;
       end else begin
+        // Without a cached bottom table, look once more for its pointer in the 4 KiB cache
         respond = 1'b0;
         if (merge_now != '0) begin
           attach = 1'b1;
           attach_walker = merge_index;
+        end else if (!p3_q.pointer && !upper_fine) begin
+          probe = 1'b1;
         end else if (walker_free_i != '0) begin
           attach = 1'b1;
           start = 1'b1;
@@ -453,7 +489,10 @@ module bsp_xlat_lookup
     start_o.func = p3_q.func;
     start_o.page = p3_q.iova[IovaW-1:PageShift];
     start_o.epoch = p3_q.epoch;
-    if (upper_hit_i && !upper_i.coarse) begin
+    if (p3_q.pointer && leaf_hit) begin
+      start_o.level = LVL_BOTTOM;
+      start_o.table_ppn = leaf_entry.ppn;
+    end else if (upper_fine) begin
       start_o.level = LVL_BOTTOM;
       start_o.table_ppn = upper_i.ppn;
     end else if (upper_hit_i) begin
@@ -471,6 +510,7 @@ module bsp_xlat_lookup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_state_q <= '{default: SL_FREE};
+      slot_probe_q <= '0;
       slot_walker_q <= '0;
       slot_q <= '0;
     end else begin
@@ -492,7 +532,8 @@ module bsp_xlat_lookup
         slot_state_q[p3_q.slot]  <= SL_ATTACHED;
         slot_walker_q[p3_q.slot] <= attach_walker;
       end
-      if (wait_walker) slot_state_q[p3_q.slot] <= SL_WAITING;
+      if (wait_walker || probe) slot_state_q[p3_q.slot] <= SL_WAITING;
+      if (p3_q.valid && p3_q.kind == OP_LOOKUP) slot_probe_q[p3_q.slot] <= probe;
     end
   end
 
@@ -566,7 +607,8 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupSlotResponding,
               p3_q.valid && p3_q.kind == OP_RESPOND |-> slot_state_q[p3_q.slot] == SL_RESPONDING)
   `BSP_ASSERT(LookupRespondDone,
-              p3_q.valid && p3_q.kind == OP_RESPOND |-> walker_done_i[p3_q.walker])
+              p3_q.valid && p3_q.kind == OP_RESPOND
+              |-> walker_done_i[p3_q.walker] || walker_retry_i[p3_q.walker])
   `BSP_ASSERT(LookupAttachLive, attach |-> walker_mergeable_i[attach_walker] || start)
   `BSP_ASSERT(LookupHitOwnFunc,
               p3_q.valid && p3_q.kind == OP_LOOKUP && leaf_hit |-> leaf_entry.func == p3_q.func)
@@ -574,6 +616,11 @@ module bsp_xlat_lookup
               p3_q.valid && p3_q.kind == OP_LOOKUP && large_hit_i |-> large_i.func == p3_q.func)
   `BSP_ASSERT(LookupStaleNoStart, start |-> !stale_now && epoch_ok)
   `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
+
+  // Fills name the set of their leaf through the group base
+  set_t fill_set;
+  assign fill_set = leaf_set(leaf_fill_i.func, leaf_fill_i.page[2*SetW-1:0]);
+  `BSP_ASSERT(LookupFillSet, leaf_fill_valid_i |-> (leaf_fill_i.group_set ^ fill_low) == fill_set)
 `endif
 
 endmodule

@@ -19,6 +19,9 @@ package bsp_xlat_pkg;
   localparam int unsigned GroupEntries = 8;
   localparam int unsigned GroupIndexW = $clog2(GroupEntries);
 
+  // Page bits that select a set and stay in the first page of a 2 MiB region
+  localparam logic [2*SetW-1:0] RegionLowMask = ~(2 * SetW)'((64'd1 << LevelIndexW) - 1);
+
   typedef logic [PageW-1:0] page_t;
   typedef logic [PpnW-1:0] ppn_t;
   typedef logic [SetW-1:0] set_t;
@@ -73,9 +76,11 @@ package bsp_xlat_pkg;
     assoc_entry_t entry;
   } assoc_fill_t;
 
-  // 4 KiB leaf as stored in one way
+  // 4 KiB leaf as stored in one way, or a pointer to the bottom table of a 2 MiB region, kept
+  // under the region's first page
   typedef struct packed {
     func_t func;
+    logic  pointer;
     vtag_t vtag;
     ppn_t  ppn;
     logic  read;
@@ -86,7 +91,10 @@ package bsp_xlat_pkg;
   typedef struct packed {
     walker_t walker;
     logic last;
+    logic need;
+    logic pointer;
     func_t func;
+    set_t group_set;
     page_t page;
     ppn_t ppn;
     logic read;
@@ -98,6 +106,10 @@ package bsp_xlat_pkg;
     walker_t walker;
     func_t func;
     logic [PageW-1:GroupIndexW] base;
+    logic [GroupIndexW-1:0] need;
+    set_t group_set;
+    set_t pointer_set;
+    ppn_t table_ppn;
     logic [GroupEntries-1:0] usable;
     ppn_t [GroupEntries-1:0] ppn;
     logic [GroupEntries-1:0] read;
@@ -123,9 +135,16 @@ package bsp_xlat_pkg;
     logic write;
   } walk_result_t;
 
-  // Test a page against an invalidation range
-  function automatic logic page_in_range(logic range, page_t first, page_t last, page_t page);
-    return !range || (page >= first && page <= last);
+  // Place a 4 KiB leaf in a set. The function and the next page bits are folded in, because
+  // functions often use the same IOVAs, and a set taken by all of them would thrash. The page
+  // bits within a group only flip set bits, so the leaves of a group share one set base.
+  function automatic set_t leaf_set(func_t func, logic [2*SetW-1:0] page_low);
+    return page_low[SetW-1:0] ^ page_low[2*SetW-1:SetW] ^ set_t'({func, 1'b0});
+  endfunction
+
+  // Recover the page of a cached leaf from its set, tag and function
+  function automatic page_t leaf_page(set_t set, func_t func, vtag_t vtag);
+    return {vtag, set ^ vtag[SetW-1:0] ^ set_t'({func, 1'b0})};
   endfunction
 
   // Test an associative entry against an invalidation scope. A coarse entry is compared as the

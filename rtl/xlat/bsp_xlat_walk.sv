@@ -50,6 +50,7 @@ module bsp_xlat_walk
 );
 
   localparam int unsigned GroupCountW = $clog2(NumWalker + 1);
+  localparam logic [LevelIndexW-1:GroupIndexW] RegionBaseZero = '0;
 
   typedef enum logic [1:0] {
     WK_IDLE,
@@ -77,6 +78,8 @@ module bsp_xlat_walk
   logic large_valid_q, upper_valid_q;
   assoc_fill_t large_q, upper_q;
   logic [GroupEntries-1:0] issued_q;
+  logic pointer_phase_q;
+  logic [PageW-1:GroupIndexW] region_base, fill_base;
 
   func_mask_t epoch_next;
   walker_mask_t issue_want, issue_pick, in_scope;
@@ -236,12 +239,18 @@ module bsp_xlat_walk
     end
   end
 
-  // Queue the usable leaves of a bottom-level group
+  // Queue the usable leaves of a bottom-level group with the pointer to its table
   always_comb begin
     group_in = '0;
     group_in.walker = cpl_walker;
     group_in.func = func_q[cpl_walker];
     group_in.base = page_q[cpl_walker][PageW-1:GroupIndexW];
+    group_in.need = page_q[cpl_walker][GroupIndexW-1:0];
+    group_in.group_set =
+        leaf_set(func_q[cpl_walker], {group_in.base[2*SetW-1:GroupIndexW], GroupIndexW'(0)});
+    group_in.pointer_set =
+        leaf_set(func_q[cpl_walker], page_q[cpl_walker][2*SetW-1:0] & RegionLowMask);
+    group_in.table_ppn = table_q[cpl_walker];
     for (int unsigned i = 0; i < GroupEntries; i++) begin
       group_in.usable[i] = group_pte[i].valid && group_pte[i].leaf && group_pte[i].rsvd_lo == '0
                         && group_pte[i].rsvd_hi == '0;
@@ -270,7 +279,8 @@ module bsp_xlat_walk
       .count_o    (group_count)
   );
 
-  // Send the queued leaves one at a time
+  // Send the queued leaves one at a time and the table pointer last. No leaf is left to pick
+  // by then, so the picked index is zero and the pointer page needs no select.
   assign group_left = group_head.usable & ~issued_q;
 
   always_comb begin
@@ -285,25 +295,34 @@ module bsp_xlat_walk
     end
   end
 
+  assign region_base = {group_head.base[PageW-1:LevelIndexW], RegionBaseZero};
+  assign fill_base = pointer_phase_q ? region_base : group_head.base;
+
   assign leaf_fill_valid_o = group_valid;
   assign leaf_fill_o = '{
           walker: group_head.walker,
-          last: (group_left & ~group_pick) == '0,
+          last: pointer_phase_q,
+          need: !pointer_phase_q && group_pick_index == group_head.need,
+          pointer: pointer_phase_q,
           func: group_head.func,
-          page: {group_head.base, group_pick_index},
-          ppn: group_head.ppn[group_pick_index],
-          read: group_head.read[group_pick_index],
-          write: group_head.write[group_pick_index]
+          group_set: pointer_phase_q ? group_head.pointer_set : group_head.group_set,
+          page: {fill_base, group_pick_index},
+          ppn: pointer_phase_q ? group_head.table_ppn : group_head.ppn[group_pick_index],
+          read: !pointer_phase_q && group_head.read[group_pick_index],
+          write: !pointer_phase_q && group_head.write[group_pick_index]
       };
-  assign group_pop = group_valid && leaf_fill_ready_i && leaf_fill_o.last;
+  assign group_pop = group_valid && leaf_fill_ready_i && pointer_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
+      pointer_phase_q <= 1'b0;
     end else if (group_pop) begin
       issued_q <= '0;
+      pointer_phase_q <= 1'b0;
     end else if (group_valid && leaf_fill_ready_i) begin
       issued_q <= issued_q | group_pick;
+      if ((group_left & ~group_pick) == '0) pointer_phase_q <= 1'b1;
     end
   end
 
@@ -353,12 +372,13 @@ module bsp_xlat_walk
     end
   end
 
-  // Report status
+  // Report status. A walk answers only after its group is filled, because a copy asks for the
+  // next page at once and would miss a leaf still on its way to the cache.
   always_comb begin
     for (int unsigned w = 0; w < NumWalker; w++) begin
       free_o[w] = state_q[w] == WK_IDLE;
       mergeable_o[w] = (state_q[w] == WK_ISSUE || state_q[w] == WK_WAIT) && !stale_q[w];
-      done_o[w] = state_q[w] == WK_DONE;
+      done_o[w] = state_q[w] == WK_DONE && !fill_pending_q[w];
       retry_o[w] = stale_q[w] || epoch_q[w] != epoch_next[func_q[w]];
       fill_ok_o[w] = state_q[w] != WK_IDLE && !stale_q[w] && !in_scope[w]
                   && epoch_q[w] == epoch_i[func_q[w]];
@@ -382,6 +402,7 @@ module bsp_xlat_walk
   `BSP_ASSERT(WalkGroupRoom, group_push |-> group_ready)
   `BSP_ASSERT(WalkStaleNoFill, (large_valid_q || upper_valid_q) |-> $past(!cpl_stale))
   `BSP_ASSERT(WalkGroupCount, group_count <= GroupCountW'(NumWalker))
+  `BSP_ASSERT(WalkPointerLast, group_valid && pointer_phase_q |-> group_left == '0)
 `endif
 
 endmodule

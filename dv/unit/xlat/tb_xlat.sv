@@ -94,6 +94,7 @@ module tb_xlat;
         for (int v = w + 1; v < Leaf4kWays; v++) begin
           if (dut.u_lookup.u_leaf.valid_q[set][v]
               && peek_entry[v][set].func == peek_entry[w][set].func
+              && peek_entry[v][set].pointer == peek_entry[w][set].pointer
               && peek_entry[v][set].vtag == peek_entry[w][set].vtag) begin
             fail($sformatf("set %0d holds one page in ways %0d and %0d", set, w, v));
           end
@@ -343,6 +344,8 @@ module tb_xlat;
   int waits = 0;
   int replays = 0;
   int upper_starts = 0;
+  int bottom_starts = 0;
+  int walk_starts = 0;
   int leaf_fills = 0;
 
   always @(posedge clk) begin
@@ -355,6 +358,8 @@ module tb_xlat;
     if (rst_n && dut.u_lookup.wait_walker) waits++;
     if (rst_n && dut.u_lookup.take_replay) replays++;
     if (rst_n && dut.u_lookup.start && dut.u_lookup.start_o.level != 2'd2) upper_starts++;
+    if (rst_n && dut.u_lookup.start && dut.u_lookup.start_o.level == 2'd0) bottom_starts++;
+    if (rst_n && dut.u_lookup.start) walk_starts++;
     if (rst_n && dut.u_lookup.u_leaf.fill_i) leaf_fills++;
   end
 
@@ -369,7 +374,11 @@ module tb_xlat;
                         "%0d fill f%0d page %h ppn %h walker %0d way %b",
                         cycle,
                         dut.u_lookup.u_leaf.p3_func_q,
-                        dut.u_lookup.u_leaf.p3_page_q,
+                        bsp_xlat_pkg::leaf_page(
+                            dut.u_lookup.u_leaf.p3_set_q,
+                            dut.u_lookup.u_leaf.p3_func_q,
+                            dut.u_lookup.u_leaf.p3_vtag_q
+                        ),
                         dut.u_lookup.p3_q.ppn,
                         dut.u_lookup.p3_q.walker,
                         dut.u_lookup.u_leaf.victim_mask
@@ -397,7 +406,7 @@ module tb_xlat;
         trace.push_back($sformatf(
                         "%0d sweep set %h clear %b",
                         cycle,
-                        dut.u_lookup.u_leaf.p3_page_q[6:0],
+                        dut.u_lookup.u_leaf.p3_set_q,
                         dut.u_lookup.u_leaf.p3_clear_q
                         ));
       if (walk_cpl_valid)
@@ -821,6 +830,7 @@ module tb_xlat;
 
   task automatic test_range();
     xlat_rsp_t got;
+    expect_t moved;
     logic [63:0] word;
     logic [7:0] count;
     logic [63:0] page;
@@ -852,6 +862,21 @@ module tb_xlat;
     wait_count(count + 2);
     lookup(0, 1, Region2M + 64'h40_1000, 0, got);
     if (got.leaf.pa_page != 52'h9_0200) fail("range left a large leaf");
+
+    // Move a whole bottom table and invalidate one page of it outside the cached group
+    invalidate(INV_FUNC, 1, 0, 1);
+    wait_count(count + 3);
+    lookup(0, 1, Region4K + 64'h1_0000, 0, got);
+    // Let the group fills land, because the invalidation would drop the pointer
+    repeat (100) @(negedge clk);
+    swap_bottom(1, Region4K, 40'h20_0000);
+    invalidate(INV_RANGE, 1, Region4K + 64'h4_0000, 1);
+    wait_count(count + 4);
+    lookup(0, 1, Region4K + 64'h4_0000, 0, got);
+    moved = translate(1, Region4K + 64'h4_0000, 0);
+    if (got.leaf.pa_page != moved.pa_page) fail("range left the table pointer of its region");
+    invalidate(INV_FUNC, 1, 0, 1);
+    wait_count(count + 5);
     check_model = 1'b1;
     forget_answers();
   endtask
@@ -1201,6 +1226,60 @@ module tb_xlat;
 
   logic [39:0] roots_saved[NumFunc];
 
+  // Sequential copies of many functions, two each, every copy asking for its next page once
+  // the last one is answered, as a copy context does. Table reads answer after 600 cycles.
+  localparam logic [63:0] RegionStream = 64'h0000_0002_0000_0000;
+
+  task automatic test_streams();
+    int first_func = 8;
+    int pages = 40;
+    int streams = 2 * (NumFunc - first_func);
+    int finished = 0;
+    int reads_before, starts_before, bottom_before, saved_min, saved_max;
+    for (int f = first_func; f < NumFunc; f++) begin
+      set_root(f, new_table());
+      for (int p = 0; p < pages; p++) begin
+        map(f, RegionStream + (64'(p) << 12), 0, (40'(f) << 20) | 40'(p), 1, 1);
+        map(f, RegionStream + 64'h40_0000 + (64'(p) << 12), 0, (40'(f) << 20) | 40'(p + 1024), 1,
+            1);
+      end
+    end
+    saved_min = walk_latency_min;
+    saved_max = walk_latency_max;
+    walk_latency_min = 600;
+    walk_latency_max = 600;
+    reads_before = walk_count;
+    starts_before = walk_starts;
+    bottom_before = bottom_starts;
+
+    // Run every copy in its own process
+    for (int f = first_func; f < NumFunc; f++) begin
+      for (int half = 0; half < 2; half++) begin
+        fork
+          automatic int func = f;
+          automatic int client = half;
+          automatic logic [63:0] base = RegionStream + (half == 1 ? 64'h40_0000 : 64'h0);
+          begin
+            for (int p = 0; p < pages; p++) begin
+              xlat_rsp_t got;
+              lookup(client, func, base + (64'(p) << 12), client == 1, got);
+              if (got.fault != XF_NONE) fail($sformatf("stream f%0d page %0d faulted", func, p));
+              repeat ($urandom_range(3000)) @(negedge clk);
+            end
+            finished++;
+          end
+        join_none
+      end
+    end
+    while (finished < streams) @(negedge clk);
+    $display("  %0d copies of %0d pages: %0d table reads, %0.3f a page", streams, pages,
+             walk_count - reads_before, real'(walk_count - reads_before) / real'(streams * pages));
+    $display("  %0d walks, %0d of them from a cached bottom table", walk_starts - starts_before,
+             bottom_starts - bottom_before);
+    walk_latency_min = saved_min;
+    walk_latency_max = saved_max;
+  endtask
+
   // Run every test
   initial begin
     int seed;
@@ -1281,6 +1360,10 @@ module tb_xlat;
     restore_tables();
     random_traffic(600);
     finish_test("reset");
+
+    $display("xlat: sequential copies of many functions");
+    test_streams();
+    finish_test("streams");
 
     if (fault_events != fault_responses) begin
       $display("FAIL fault_events: %0d events for %0d faulting responses", fault_events,
