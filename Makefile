@@ -7,7 +7,7 @@ RTL_F := $(BSP_ROOT)/rtl/bsp_ep.f
 VLT := $(BSP_ROOT)/rtl/lint/verilator.vlt
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test model formal mutants synth synth-stat clean
+.PHONY: all lint elab test random model formal coverage mutants synth synth-stat clean
 
 all: lint elab test
 
@@ -33,6 +33,24 @@ elab:
 test:
 	@scripts/run_tests.sh
 
+# More seeds of the mixed random test than CI runs, three at a time on one testbench build
+RANDOM_SEEDS ?= $(shell seq 101 200)
+RANDOM_DIR := $(BUILD)/random
+random:
+	@mkdir -p $(RANDOM_DIR)
+	@for seed in $(RANDOM_SEEDS); do echo "test_random_mixed $$seed"; done > $(RANDOM_DIR)/list.txt
+	@$(MAKE) -s -f dv/tests.mk tb-build TB_DIR=$(RANDOM_DIR)/tb
+	@for shard in 0 1 2; do \
+	  $(MAKE) -s -f dv/tests.mk run TB_DIR=$(RANDOM_DIR)/tb TB_LIST=$(RANDOM_DIR)/list.txt \
+	    TB_SHARDS=3 TB_SHARD=$$shard > $(RANDOM_DIR)/shard$$shard.log 2>&1 & \
+	done; wait; \
+	for seed in $(RANDOM_SEEDS); do \
+	  log=$(RANDOM_DIR)/tb/logs/test_random_mixed.$$seed.log; \
+	  result=$$(grep -m1 -E '^(PASS|FAIL) ' $$log 2>/dev/null || echo "FAIL no result line"); \
+	  echo "seed $$seed: $$result"; \
+	done | tee $(RANDOM_DIR)/results.txt; \
+	echo "$$(grep -c ': PASS' $(RANDOM_DIR)/results.txt) passed, $$(grep -c ': FAIL' $(RANDOM_DIR)/results.txt) failed"
+
 model:
 	@$(MAKE) -f formal/murphi/model.mk model
 
@@ -40,9 +58,16 @@ model:
 formal:
 	@$(MAKE) -f formal/sby/formal.mk formal
 
-# Planted faults of dv/mutants.tsv, each on a copy of the tree
+# Line, branch and cover point coverage of the top-level tests against 90%
+COVERAGE_ARGS ?=
+coverage:
+	@scripts/coverage.py $(COVERAGE_ARGS)
+
+# Planted faults of dv/mutants.tsv, each on a copy of the tree, optionally for some units only
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 1
 mutants:
-	scripts/mutants.py run
+	scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 clean:
 	rm -rf $(BUILD)
@@ -71,9 +96,10 @@ endif
 # Cells and flop bits per unit from a generic Yosys pass
 STAT_WORK ?= $(BUILD)/syn-stat
 STAT_DEFINES ?=
+STAT_TOP ?= bsp_ep
 synth-stat:
 	@mkdir -p $(STAT_WORK)
-	@echo "synth-stat: yosys generic synthesis, one module per instance"
-	STAT_DIR=$(STAT_WORK) STAT_DEFINES="$(STAT_DEFINES)" \
+	@echo "synth-stat: yosys generic synthesis of $(STAT_TOP), one module per instance"
+	STAT_DIR=$(STAT_WORK) STAT_DEFINES="$(STAT_DEFINES)" STAT_TOP=$(STAT_TOP) \
 	  yosys -q -l $(STAT_WORK)/yosys.log -c syn/stat.tcl
-	scripts/synth_stat.py $(STAT_WORK) | tee $(STAT_WORK)/stat.txt
+	scripts/synth_stat.py $(STAT_WORK) $(STAT_TOP) | tee $(STAT_WORK)/stat.txt

@@ -15,11 +15,19 @@ TB_SHARDS ?= 1
 TB_SHARD ?= 0
 TB_SVA := $(wildcard $(TB_RTL_ROOT)/formal/sby/sva.f)
 TB_COVERAGE ?=
+# Start every flop, array and RAM word from random values chosen by the test's seed, so that
+# control state that is not reset shows up. Set TB_RANDOM_INIT empty for the all-zero start
+TB_RANDOM_INIT ?= 1
+TB_INIT_SOURCES := $(if $(TB_RANDOM_INIT),dv/tb/bsp_tb_init_pkg.sv dv/tb/bsp_tb_init_fakeram.sv \
+  dv/tb/bsp_tb_init_fakeregfile.sv dv/tb/bsp_tb_init_ram_1p.sv dv/tb/bsp_tb_init_ram_1r1w.sv \
+  dv/tb/bsp_tb_init_reset.sv dv/tb/bsp_tb_init_bind.sv dv/tb/bsp_tb_init.vlt)
+TB_INIT_FLAGS := --x-assign unique --x-initial unique
 TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
   --output-split 20000 --output-split-cfuncs 20000 \
   --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
   $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/)) \
-  $(if $(TB_COVERAGE),--coverage-line --coverage-user)
+  $(if $(TB_COVERAGE),--coverage-line --coverage-user) \
+  $(if $(TB_RANDOM_INIT),$(TB_INIT_FLAGS))
 
 .PHONY: tb-build run
 
@@ -33,13 +41,24 @@ $(TB_F): $(TB_RTL_ROOT)/rtl/bsp_ep.f
 	awk -v extra="$$extra" '{ print } /rtl\/pkg\/bsp_pkg.sv/ && extra != "" { print extra }' $< > $@
 
 # Bind the SVA forms of the proofs when the tree has them (planted-fault copies do not)
-$(TB_BIN): $(TB_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) $(TB_F) $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv) \
-  $(TB_SVA) $(wildcard $(TB_RTL_ROOT)/formal/sby/*_sva.sv)
+$(TB_BIN): $(TB_SOURCES) $(TB_INIT_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) $(TB_F) \
+  $(wildcard $(TB_RTL_ROOT)/rtl/*/*.sv) $(TB_SVA) $(wildcard $(TB_RTL_ROOT)/formal/sby/*_sva.sv) $(TB_DIR)/options.txt
 	@echo "Building the testbench in $(TB_DIR)$(if $(TB_COVERAGE), with line and cover point coverage)"
+	@echo "Initial state: $(if $(TB_RANDOM_INIT),random per seed,all zero)"
 	@$(if $(TB_SVA),echo "Binding the SVA forms of the proofs",echo "Building without the SVA forms of the proofs: no formal/sby/sva.f in $(TB_RTL_ROOT)")
 	@mkdir -p $(TB_DIR)
 	BSP_ROOT=$(TB_RTL_ROOT) verilator $(TB_FLAGS) -Mdir $(TB_DIR)/obj -f $(TB_F) $(if $(TB_SVA),-f $(TB_SVA)) $(TB_SOURCES) \
+	  $(TB_INIT_SOURCES) \
 	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
+
+# Rebuild when the optimization, coverage or initial-state choice changes
+TB_OPTIONS := opt=$(TB_OPT) coverage=$(TB_COVERAGE) random_init=$(TB_RANDOM_INIT)
+$(TB_DIR)/options.txt: FORCE
+	@mkdir -p $(TB_DIR)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(TB_OPTIONS)" ] || echo "$(TB_OPTIONS)" > $@
+
+.PHONY: FORCE
+FORCE:
 
 tb-build: $(TB_BIN)
 
@@ -57,6 +76,7 @@ run: $(TB_BIN)
 	  echo "Running $$name (seed $${test_seed:-1})"; \
 	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} \
 	    $(if $(TB_COVERAGE),+verilator+coverage+file+$(TB_DIR)/coverage/$$name.$${test_seed:-1}.dat) \
+	    $(if $(TB_RANDOM_INIT),+verilator+seed+$${test_seed:-1} +verilator+rand+reset+2) \
 	    > $$log 2>&1 < /dev/null; \
 	  if grep -q "^PASS $$name\$$" $$log; then \
 	    echo "PASS $$name"; passed=$$((passed + 1)); \

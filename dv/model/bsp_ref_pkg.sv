@@ -72,6 +72,8 @@ package bsp_ref_pkg;
     addr_t addr;
     bit required;
     bit arrived;
+    bit irq;
+    int vector;
   endclass
 
   class ref_msi;
@@ -169,6 +171,14 @@ package bsp_ref_pkg;
 
     protected int refusals;
     protected int fault_events;
+
+    // Mixed traffic: MSI-X events taken at record arrival, with mask races left open
+    bit mixed_mode;
+    longint unsigned now;
+    longint unsigned race_window = 2000;
+    protected longint unsigned mask_stamp[NumFunc];
+    protected bit [MsixVectors-1:0] pending_unsure[NumFunc];
+    protected bit bme_halted[NumFunc][QueuesPerFunc];
 
     function new();
       host = new("ref_host");
@@ -726,7 +736,12 @@ package bsp_ref_pkg;
       // Advance the head past the record
       state.head = (state.head + 1) % (1 << state.log2_size);
       if (state.head == 0) state.wrap = !state.wrap;
-      if (irq) msix_event(func, state.vector, record);
+      if (irq && mixed_mode) begin
+        record.irq = 1;
+        record.vector = state.vector;
+      end else if (irq) begin
+        msix_event(func, state.vector, record);
+      end
       return 1;
     endfunction
 
@@ -822,10 +837,13 @@ package bsp_ref_pkg;
       ref_queue state = queues[func][qnum];
       bit enable = value[QcEnableBit];
 
+      if (mixed_mode && value[QcRestartBit]) mixed_restart_prep(func, qnum);
+
       state.log2_size = int'(value[QcLog2SizeLsb+:4]);
       state.vector = int'(value[QcVectorLsb+:MsixVecW]);
 
       // Enabling starts both rings at position 0 and phase 1
+      if (enable && !state.enabled && mixed_mode) mixed_drop_stale(state);
       if (enable && !state.enabled) begin
         state.head = 0;
         state.fetch = 0;
@@ -893,11 +911,13 @@ package bsp_ref_pkg;
         ref_record keep[$] = queues[func][q].records;
         queues[func][q] = new();
         queues[func][q].records = keep;
+        bme_halted[func][q] = 0;
       end
       foreach (regs[k])
         if ((k >> 24) == longint'(func) && ((k >> 20) & 15) == longint'(FuncBar)) keys.push_back(k);
       foreach (keys[k]) regs.delete(keys[k]);
       pending[func] = 0;
+      pending_unsure[func] = 0;
       for (int v = 0; v < MsixVectors; v++) pending_record[func][v] = null;
       fault_status_required[func] = 0;
       fault_status_allowed[func] = 0;
@@ -944,7 +964,12 @@ package bsp_ref_pkg;
     // MPS and MRRS change how a copy is split, which changes nothing the model predicts
     function void sideband(int func, bit bme, bit mse, bit msix_en, bit msix_mask, int mps_code,
                            int mrrs_code);
-      if (func_bme[func] && !bme && func_enabled(func)) bus_master_clear(func);
+      if (mixed_mode && (msix_en != func_msix_en[func] || msix_mask != func_msix_mask[func]))
+        mixed_mask_change(func);
+      if (func_bme[func] && !bme && func_enabled(func)) begin
+        if (mixed_mode) mixed_bus_master_clear(func);
+        else bus_master_clear(func);
+      end
       func_bme[func] = bme;
       func_mse[func] = mse;
       func_msix_en[func] = msix_en;
@@ -952,6 +977,7 @@ package bsp_ref_pkg;
       func_mps[func] = mps_code;
       func_mrrs[func] = mrrs_code;
       deliver_pending(func);
+      if (mixed_mode) mixed_deliver_unsure(func);
     endfunction
 
     // MMIO
@@ -1028,7 +1054,9 @@ package bsp_ref_pkg;
         doorbell(func, int'((word - DoorbellBase) / addr_t'(FnDoorbellStride)), value, strobe);
       end else if (word >= MsixBase && word < MsixEnd) begin
         // Unmasking a vector delivers its pending message
+        if (mixed_mode && word[3] && strobe[4]) mixed_mask_change(func);
         if (word[3] && strobe[4]) deliver_pending(func);
+        if (mixed_mode && word[3] && strobe[4]) mixed_deliver_unsure(func);
       end else if (word[15:0] == FnFault && strobe[3:0] != 0) begin
         clear_fault_status(func, value[31:0]);
       end
@@ -1228,6 +1256,7 @@ package bsp_ref_pkg;
         return 1;
       end
       found.arrived = 1;
+      if (mixed_mode && found.irq) mixed_record_event(func, found);
       begin
         ref_queue state = queues[func][found.qnum];
 
@@ -1322,6 +1351,7 @@ package bsp_ref_pkg;
 
     function int check_msi(int func, longint unsigned addr, int unsigned data);
       bit early = 0;
+      if (mixed_mode && mixed_match_msi(func, addr, data)) return 0;
       for (int v = 0; v < MsixVectors; v++) begin
         foreach (msi_exp[func][v][m]) begin
           ref_msi msi = msi_exp[func][v][m];
@@ -1424,6 +1454,156 @@ package bsp_ref_pkg;
       end
       $display("[ref] final: %0d missing, %0d refused", missing, refusals);
       return missing + refusals;
+    endfunction
+
+    // Mixed traffic
+
+    // A message of a record that arrived close to a mask change, or after teardown began, may or
+    // may not be sent, and may leave its pending bit either way
+    protected function void mixed_record_event(int func, ref_record record);
+      int vector = record.vector;
+      bit racing = now < mask_stamp[func] + race_window;
+      if (racing || !record.required) begin
+        pending_unsure[func][vector] = 1;
+        mixed_send_msi(func, vector, record, 0);
+        return;
+      end
+      if (!func_msix_en[func]) return;
+      if (func_msix_mask[func] || vector_masked(func, vector)) begin
+        if (!pending[func][vector]) pending_record[func][vector] = record;
+        pending[func][vector] = 1;
+        return;
+      end
+      mixed_send_msi(func, vector, record, 1);
+    endfunction
+
+    protected function void mixed_send_msi(int func, int vector, ref_record record, bit required);
+      addr_t entry = MsixBase + addr_t'(vector * 16);
+      addr_t addr = reg_read(func, FuncBar, entry) & ~64'h3;
+      longint unsigned control = reg_read(func, FuncBar, entry + 8);
+      xlat_result_t tr = translate(func, addr, 1);
+      ref_msi msi;
+
+      if (tr.fault != XF_NONE) begin
+        add_fault(func, 0, FK_MSIX_XLAT, required, 0, longint'(addr));
+        return;
+      end
+
+      // Teardown sends nothing, and a message queued before it may be dropped at the gate
+      if (!func_bme[func]) begin
+        add_fault(func, 0, FK_GATE_DROP, 0, 1);
+        return;
+      end
+      mark_unknown(1, tr.pa, 4);
+      msi = new();
+      msi.func = func;
+      msi.vector = vector;
+      msi.addr = tr.pa;
+      msi.data = control[31:0];
+      msi.record = record;
+      msi.required = required;
+      msi_exp[func][vector].push_back(msi);
+      if (verbose)
+        $display("[ref] msi f%0d v%0d addr %h data %h%s", func, vector, tr.pa, control[31:0],
+                 required ? "" : " (optional)");
+    endfunction
+
+    // A message still forming, for example waiting for its translation, may turn into a pending
+    // bit when a mask is set meanwhile, so every message of the function not yet seen becomes
+    // optional and its pending bit uncertain
+    protected function void mixed_mask_change(int func);
+      mask_stamp[func] = now;
+      for (int v = 0; v < MsixVectors; v++) begin
+        foreach (msi_exp[func][v][m]) begin
+          if (msi_exp[func][v][m].arrived || !msi_exp[func][v][m].required) continue;
+          msi_exp[func][v][m].required = 0;
+          pending_unsure[func][v] = 1;
+        end
+      end
+    endfunction
+
+    // An unmask may deliver a pending bit that the model is not sure of
+    protected function void mixed_deliver_unsure(int func);
+      if (!func_msix_en[func] || func_msix_mask[func]) return;
+      for (int v = 0; v < MsixVectors; v++) begin
+        if (pending_unsure[func][v] && !vector_masked(func, v)) begin
+          pending_unsure[func][v] = 0;
+          mixed_send_msi(func, v, null, 0);
+        end
+      end
+    endfunction
+
+    // Records already accepted on RQ when bus mastering drops still arrive, so the queue keeps
+    // them and takes its restart position from the last one that did
+    protected function void mixed_bus_master_clear(int func);
+      forget_pending(func);
+      add_fault(func, 0, FK_GATE_DROP, 0, 1);
+      for (int q = 0; q < QueuesPerFunc; q++) begin
+        ref_queue state = queues[func][q];
+        if (!state.enabled) continue;
+        state.fetch = state.tail;
+        bme_halted[func][q] = 1;
+        add_fault(func, q, FK_GATE_DROP, 0, 1);
+        if (state.halted) add_fault(func, q, FK_QUEUE_HALT, 0);
+        else halt_queue(func, q, ST_GATE_DROP);
+      end
+    endfunction
+
+    // Records that teardown left optional can no longer arrive once the queue is enabled again
+    protected function void mixed_drop_stale(ref_queue state);
+      ref_record keep[$];
+      foreach (state.records[r])
+        if (state.records[r].required && !state.records[r].arrived) keep.push_back(state.records[r]);
+      state.records = keep;
+    endfunction
+
+    protected function void mixed_restart_prep(int func, int qnum);
+      ref_queue state = queues[func][qnum];
+      ref_record keep[$];
+      if (!bme_halted[func][qnum] || !state.halted) return;
+      bme_halted[func][qnum] = 0;
+      foreach (state.records[r]) if (state.records[r].arrived) keep.push_back(state.records[r]);
+      state.records = keep;
+      state.head = state.retired_head;
+      state.wrap = state.retired_wrap;
+    endfunction
+
+    // A message that an optional and a required expectation both fit goes to the required one
+    protected function bit mixed_match_msi(int func, longint unsigned addr, int unsigned data);
+      for (int v = 0; v < MsixVectors; v++) begin
+        foreach (msi_exp[func][v][m]) begin
+          ref_msi msi = msi_exp[func][v][m];
+          if (msi.arrived || !msi.required || msi.addr != addr || msi.data != data) continue;
+          if (msi.record != null && !msi.record.arrived) continue;
+          msi.arrived = 1;
+          while (msi_exp[func][v].size() != 0 && msi_exp[func][v][0].arrived)
+            void'(msi_exp[func][v].pop_front());
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Required records of a queue that have not arrived
+    function int mixed_records_owed(int func, int qnum);
+      int owed = 0;
+      foreach (queues[func][qnum].records[r])
+        if (queues[func][qnum].records[r].required && !queues[func][qnum].records[r].arrived)
+          owed++;
+      return owed;
+    endfunction
+
+    // Pending bits the model is sure of
+    function bit [MsixVectors-1:0] mixed_pba_known(int func);
+      return ~pending_unsure[func];
+    endfunction
+
+    // Fresh stimulus makes bytes known again
+    function void mixed_known(bit is_host, addr_t addr, longint unsigned len);
+      for (longint unsigned i = 0; i < len; i++) begin
+        if (is_host && host_unknown.exists(addr + i)) host_unknown.delete(addr + i);
+        if (!is_host && dev_unknown.exists(addr + i)) dev_unknown.delete(addr + i);
+      end
     endfunction
 
   endclass

@@ -277,6 +277,14 @@ module bsp_host_bfm
                          write ? "write" : "read", h.dw0.length, limit));
       return 0;
     end
+
+    // Check that a data read or any write stops at a multiple of the limit
+    if ((write || int'(h.tag) >= int'(FirstDataTag)) &&
+        (start / addr_t'(limit)) != ((start + addr_t'(bytes) - 1) / addr_t'(limit))) begin
+      tb_error($sformatf("RQ f%0d %s %h+%0d crosses a multiple of %0d bytes", func,
+                         write ? "write" : "read", start, bytes, limit));
+      return 0;
+    end
     return 1;
   endfunction
 

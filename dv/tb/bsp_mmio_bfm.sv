@@ -33,6 +33,9 @@ module bsp_mmio_bfm
   localparam int StatusNone = -1;
 
   int unsigned cc_stall_pct = 0;
+
+  // Present reads even while cq_np_ok_i is low, as a misbehaving controller would
+  bit ignore_np_ok = 0;
   bsp_rng rng = new(5);
 
   function automatic void set_seed(int unsigned value);
@@ -89,7 +92,7 @@ module bsp_mmio_bfm
   // not yet lowered cq_np_ok_i, so no read follows it until the next edge.
   function automatic bit pick(output mmio_req_t req, input bit read_taken);
     foreach (pending[i]) begin
-      if (pending[i].write || (cq_np_ok_i && !read_taken)) begin
+      if (pending[i].write || ((cq_np_ok_i || ignore_np_ok) && !read_taken)) begin
         req = pending[i];
         pending.delete(i);
         return 1;

@@ -325,6 +325,50 @@ module bsp_tb_top;
       tb_error("a port moved before initialization ended");
   end
 
+  // Output channels of the block, each as valid, ready and its payload
+  localparam int ChannelCount = 6;
+
+  typedef struct packed {
+    logic [511:0] data;
+    logic [127:0] header;
+    logic [63:0]  extra;
+  } channel_payload_t;
+
+  logic [ChannelCount-1:0] channel_valid;
+  logic [ChannelCount-1:0] channel_ready;
+  channel_payload_t channel_payload[ChannelCount];
+  logic [ChannelCount-1:0] channel_waiting = '0;
+  channel_payload_t channel_held[ChannelCount];
+  string channel_name[ChannelCount] = '{"RQ header", "RQ data", "CC", "AXI AW", "AXI W", "AXI AR"};
+
+  always_comb begin
+    channel_valid = {arvalid, wvalid, awvalid, cc_valid, rq_data_valid, rq_hdr_valid};
+    channel_ready = {arready, wready, awready, cc_ready, rq_data_ready, rq_hdr_ready};
+    channel_payload[0] = '{data: '0, header: rq_hdr, extra: 64'(rq_hdr_func)};
+    channel_payload[1] = '{data: rq_data, header: '0, extra: {47'h0, rq_data_last, rq_data_dw_en}};
+    channel_payload[2] = '{data: cc_data, header: cc_hdr,
+                           extra: {40'h0, cc_sop, cc_eop, cc_func, cc_dw_en}};
+    channel_payload[3] = '{data: '0, header: 128'(awaddr),
+                           extra: 64'({awid, awlen, awsize, awburst})};
+    channel_payload[4] = '{data: wdata, header: 128'(wlast), extra: wstrb};
+    channel_payload[5] = '{data: '0, header: 128'(araddr),
+                           extra: 64'({arid, arlen, arsize, arburst})};
+  end
+
+  // Check that a beat waiting for ready keeps valid and its payload
+  always @(posedge clk) begin
+    for (int c = 0; c < ChannelCount; c++) begin
+      if (rst_n && channel_waiting[c] &&
+          (!channel_valid[c] || channel_payload[c] != channel_held[c]))
+        tb_error($sformatf("%s beat %s while waiting for ready", channel_name[c],
+                           channel_valid[c] ? "changed" : "withdrawn"));
+      channel_waiting[c] <= rst_n && channel_valid[c] && !channel_ready[c];
+      channel_held[c] <= channel_payload[c];
+    end
+    if (rst_n && awvalid && awid != '0) tb_error($sformatf("AXI AW with ID %0d", awid));
+    if (rst_n && arvalid && arid != '0) tb_error($sformatf("AXI AR with ID %0d", arid));
+  end
+
   // Stop a test that outruns its budget
   always @(posedge clk) begin
     if (!finished && cycle > budget)

@@ -1104,6 +1104,9 @@ module bsp_tests;
         add_copy(f, 1, DIR_D2H, 4096, 4096, 4096, 0, 0, 0);
       end
     window_cycles = 4096;
+    fork
+      count_payload();
+    join_none
     start = cycle;
     for (int f = 0; f < funcs; f++) begin
       ring_doorbell(f, 0);
@@ -1121,28 +1124,20 @@ module bsp_tests;
     check_all(0);
   endtask
 
-  // Rate per direction over the steady part of a run, in bytes per cycle
+  // Copy payload rate per direction over the steady part of a run, without fetches, table reads,
+  // records and messages
   function automatic void report_rate(longint unsigned first, longint unsigned last);
-    longint unsigned reads = 0;
-    longint unsigned writes = 0;
-    int first_window = int'(first / longint'(window_cycles)) + 1;
-    int last_window = int'(last / longint'(window_cycles)) - 1;
-    int count = last_window - first_window + 1;
-    if (count <= 0) begin
-      tb_error("run too short to measure a rate");
-      return;
+    string names[2] = '{"h2d", "d2h"};
+    for (int write = 0; write < 2; write++) begin
+      real rate = payload_rate(write == 1, first, last);
+      if (rate < 0.0) begin
+        tb_error("run too short to measure a rate");
+        return;
+      end
+      tb_note($sformatf("measure: throughput_%s_rate %0.1f%% (target >= 90%%)", names[write],
+                        rate));
+      if (rate < 90.0) tb_error($sformatf("%s rate %0.1f%% below 90%%", names[write], rate));
     end
-    for (int w = first_window; w <= last_window; w++) begin
-      if (read_bytes.exists(w)) foreach (read_bytes[w][f]) reads += read_bytes[w][f];
-      if (write_bytes.exists(w)) foreach (write_bytes[w][f]) writes += write_bytes[w][f];
-    end
-    tb_note($sformatf("steady rate H2D %0.1f%%, D2H %0.1f%% of 64 bytes per cycle",
-                      100.0 * real'(reads) / real'(64 * count * int'(window_cycles)),
-                      100.0 * real'(writes) / real'(64 * count * int'(window_cycles))));
-    if (real'(reads) < 0.9 * real'(64 * count * int'(window_cycles)))
-      tb_error("H2D rate below 90%");
-    if (real'(writes) < 0.9 * real'(64 * count * int'(window_cycles)))
-      tb_error("D2H rate below 90%");
   endfunction
 
   // Turn the model off for load that it need not predict
@@ -1160,8 +1155,9 @@ module bsp_tests;
     copies[copies.size() - 1].seen_status = 32'hfd;
   endfunction
 
-  // A 256-byte copy with its translations cached, timed from doorbell to record
+  // A 256-byte copy on the last function, translations cached, timed from doorbell to record
   task automatic small_copy_latency(input bit drop_fetches, input bit fault_ring);
+    int target = 63;
     int measured;
     longint unsigned start;
     longint unsigned latency;
@@ -1173,14 +1169,14 @@ module bsp_tests;
     for (int f = 0; f < 64; f++) bring_up(f, 1, 1, 0, 4);
 
     // Warm the translations of the measured function
-    add_copy(0, 0, DIR_H2D, 256);
-    ring_doorbell(0, 0);
+    add_copy(target, 0, DIR_H2D, 256);
+    ring_doorbell(target, 0);
     wait_records(20_000);
 
-    // Load every VF, one of them with dropped fetches or an unmapped completion ring
-    if (drop_fetches) host_inject(func_pa(63), 64'h2000, HE_DROP);
-    if (fault_ring) unmap_leaf(62, queues[62 * 16].cpl_iova, 2);
-    for (int f = 1; f < 64; f++) begin
+    // Load the other 63 functions, one of them with dropped fetches or an unmapped completion ring
+    if (drop_fetches) host_inject(func_pa(1), 64'h2000, HE_DROP);
+    if (fault_ring) unmap_leaf(2, queues[2 * 16].cpl_iova, 2);
+    for (int f = 0; f < 63; f++) begin
       add_load(f, f % 2 == 0 ? DIR_H2D : DIR_D2H, 1 << 20);
       ring_doorbell(f, 0);
     end
@@ -1191,18 +1187,20 @@ module bsp_tests;
     tb_note($sformatf("load settled after %0d cycles", cycle - start));
 
     // Warm the translations again in case the load evicted them
-    add_copy(0, 0, DIR_H2D, 256);
-    ring_doorbell(0, 0);
+    add_copy(target, 0, DIR_H2D, 256);
+    ring_doorbell(target, 0);
     wait_records(20_000);
 
     // Measure
-    add_copy(0, 0, DIR_H2D, 256);
+    add_copy(target, 0, DIR_H2D, 256);
     measured = copies.size() - 1;
     start = cycle;
-    ring_doorbell(0, 0);
+    ring_doorbell(target, 0);
     while (!copies[measured].recorded && cycle < start + 20_000) wait_cycles(1);
     latency = cycle - start;
-    tb_note($sformatf("256-byte copy took %0d cycles from its doorbell to its record", latency));
+    tb_note($sformatf("256-byte copy on f%0d took %0d cycles from its doorbell to its record",
+                      target, latency));
+    tb_note($sformatf("measure: small_copy_latency_cycles %0d (target <= 3000)", latency));
     if (!copies[measured].recorded) tb_error("the 256-byte copy never completed");
     else if (latency > 3000) tb_error($sformatf("the 256-byte copy took %0d cycles, over 3000",
                                                 latency));
@@ -1222,6 +1220,7 @@ module bsp_tests;
   task automatic test_fairness_weights_with_minimums();
     longint unsigned total[int];
     longint unsigned sum;
+    real worst = 0.0;
     int weight_sum = 0;
     int funcs = 64;
     int first_window;
@@ -1253,14 +1252,22 @@ module bsp_tests;
         sum += read_bytes.exists(w) && read_bytes[w].exists(f) ? read_bytes[w][f] : 0;
       tb_note($sformatf("window %0d: %0d bytes read, %0.1f%% of the link", w, sum,
                         100.0 * real'(sum) / real'(64 * 65536)));
+      if (sum == 0) begin
+        tb_error($sformatf("window %0d moved no bytes", w));
+        worst = 100.0;
+        continue;
+      end
       for (int f = 0; f < funcs; f++) begin
         real share = real'(sum) * real'(1 + f % 8) / real'(weight_sum);
         real got = read_bytes.exists(w) && read_bytes[w].exists(f) ? real'(read_bytes[w][f]) : 0.0;
+        real deviation = 100.0 * (got > share ? got - share : share - got) / share;
+        if (deviation > worst) worst = deviation;
         if (got < 0.95 * share || got > 1.05 * share)
           tb_error($sformatf("window %0d f%0d weight %0d: %0.0f bytes, share %0.0f", w, f,
                              1 + f % 8, got, share));
       end
     end
+    tb_note($sformatf("measure: aligned_read_share_worst_error %0.2f%% (target <= 5%%)", worst));
   endtask
 
   // FLR of one VF while another VF's invalidation waits on a dropped completion
@@ -1271,6 +1278,7 @@ module bsp_tests;
     addr_t iova;
     set_budget(150_000);
     init_dut();
+    flr_watch_on();
     bring_up(1, 1, 0);
     bring_up(2, 1, 0);
     iova = host_alloc(1, 512, 512);
@@ -1287,7 +1295,7 @@ module bsp_tests;
     wait_cycles(200);
     request_at = cycle;
     bsp_tb_top.u_sb.flr(2);
-    while (bsp_tb_top.u_sb.flr_done_count(2) == 0 && cycle < request_at + 20_000) wait_cycles(8);
+    flr_check(2, 20_000);
     if (bsp_tb_top.u_sb.flr_done_count(2) == 0)
       tb_error("f2 FLR done waited on the stalled invalidation of f1");
     else
@@ -1313,6 +1321,7 @@ module bsp_tests;
     tb_note($sformatf("invalidation status %h after the timeout", data));
     if (data[15:8] == 0) tb_error("the invalidation of f1 never completed");
     check_all();
+    flr_final();
   endtask
 
   // Raise one function's minimums while the buffer is full
@@ -1389,5 +1398,8 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_flr.sv"
 `include "dv/tests/bsp_tests_faults.sv"
 `include "dv/tests/bsp_tests_perf.sv"
+`include "dv/tests/bsp_tests_order.sv"
+`include "dv/tests/bsp_tests_random.sv"
+`include "dv/tests/bsp_tests_cover.sv"
 
 endmodule

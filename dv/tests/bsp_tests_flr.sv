@@ -558,8 +558,15 @@
     tb_note($sformatf("measure: pf_write_rate_teardown %0.1f%% (no target, of 64 bytes per cycle)",
                       100.0 * real'(moved(1, 0, 1) - moved(0, 0, 1)) / real'(64 * ShareWindow)));
 
-    // The PF's copies complete and match the model
+    // The PF's copies, its load included, complete and match the model
     wait_records(300_000);
+    stop = cycle + 300_000;
+    for (int q = 2; q < 10; q++)
+      while (records_of(0, q) < load_count && cycle < stop) wait_cycles(64);
+    for (int q = 2; q < 10; q++)
+      if (records_of(0, q) < load_count)
+        tb_error($sformatf("PF load on queue %0d has %0d of %0d records", q, records_of(0, q),
+                           load_count));
     check_all();
     flr_final();
   endtask

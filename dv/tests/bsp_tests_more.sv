@@ -489,6 +489,8 @@
     set_budget(400_000);
     init_dut();
     faults_seen.delete();
+    flr_watch_on();
+    flr_timeout_ticks = timeout;
     bring_up(1, 1, 0);
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgCplTimeoutReg)), longint'(timeout), 8);
 
@@ -515,8 +517,7 @@
 
     // Reset the VF and read the same address again with slow host answers
     bsp_tb_top.u_sb.flr(1);
-    stop = cycle + 20_000;
-    while (bsp_tb_top.u_sb.flr_done_count(1) == 0 && cycle < stop) wait_cycles(8);
+    flr_check(1, 20_000);
     irq_owed[owed_key(1, 0)] = 0;
     clear_host_errors();
     bsp_tb_top.u_host.latency = 1500;
@@ -562,8 +563,7 @@
         issued = bsp_tb_top.u_host.read_log[i].cycle;
       end
     bsp_tb_top.u_sb.flr(1);
-    stop = cycle + 20_000;
-    while (bsp_tb_top.u_sb.flr_done_count(1) < 2 && cycle < stop) wait_cycles(8);
+    flr_check(1, 20_000);
     irq_owed[owed_key(1, 0)] = 0;
     clear_host_errors();
     queues.delete();
@@ -608,6 +608,7 @@
                       unexpected[1]));
     if (unexpected[0] != 8 || unexpected[1] != 8)
       tb_error("expected 8 unexpected completions for each held read");
+    flr_final();
   endtask
 
   // NumVFs shrinks and grows while the PF and one VF copy
@@ -649,11 +650,8 @@
   // H2D copies whose host and device offsets differ modulo 64
   task automatic test_throughput_misaligned();
     longint unsigned start;
-    longint unsigned reads = 0;
     int funcs = 64;
     int per_queue = 8;
-    int first_window;
-    int last_window;
     bit any_done = 0;
     real rate;
     set_budget(3_000_000);
@@ -673,6 +671,9 @@
     for (int f = 0; f < funcs; f++)
       for (int n = 0; n < per_queue; n++) add_copy(f, 0, DIR_H2D, 4096, 4096, 4096, 0, 32, 0);
     window_cycles = 4096;
+    fork
+      count_payload();
+    join_none
     start = cycle;
     for (int f = 0; f < funcs; f++) ring_doorbell(f, 0);
     while (!any_done && cycle < start + 1_000_000) begin
@@ -681,15 +682,12 @@
         if (copies[i].recorded && int'(copies[i].cookie[15:0]) == per_queue) any_done = 1;
     end
     tb_note($sformatf("first function done %0d cycles after the doorbells", cycle - start));
-    first_window = int'((start + 3000) / 4096) + 1;
-    last_window = int'(cycle / 4096) - 1;
-    for (int w = first_window; w <= last_window; w++)
-      if (read_bytes.exists(w)) foreach (read_bytes[w][f]) reads += read_bytes[w][f];
-    if (last_window < first_window) begin
+    rate = payload_rate(0, start + 3000, cycle);
+    if (rate < 0.0) begin
       tb_error("run too short to measure a rate");
     end else begin
-      rate = 100.0 * real'(reads) / real'(64 * 4096 * (last_window - first_window + 1));
-      tb_note($sformatf("steady H2D rate %0.1f%% of 64 bytes per cycle, ceiling 88.9%%", rate));
+      tb_note($sformatf("measure: misaligned_h2d_rate %0.1f%% (target >= %0.1f%%, %s)", rate,
+                        0.9 * 88.9, "90% of the 88.9% ceiling"));
       if (rate < 0.9 * 88.9) tb_error($sformatf("H2D rate %0.1f%% below 90%% of the ceiling", rate));
     end
     wait_records(1_000_000);

@@ -329,34 +329,46 @@
 
   // Weighted shares over sliding windows
 
-  function automatic void check_weighted_shares(bit write, int first_bin, int funcs, string label);
+  // Worst share error of the latest check, in percent
+  real share_worst;
+
+  function automatic void check_weighted_shares(bit write, int first_bin, int funcs, string label,
+                                                input int span_bins = FairSpanBins,
+                                                input int step_bins = 1);
     longint unsigned running[int];
     int weight_sum = 0;
     int violations = 0;
     int windows = 0;
+    int empty = 0;
     real worst = 0.0;
     int worst_func = 0;
     int worst_start = 0;
     real low_link = 100.0;
     longint unsigned span[int];
     longint unsigned span_total = 0;
-    for (int f = 0; f < funcs; f++) begin
-      weight_sum += 1 + f % 8;
-      running[f] = 0;
-      for (int b = first_bin; b < first_bin + PerfWindowBins; b++)
-        running[f] += counted(write, b, f);
-    end
+    for (int f = 0; f < funcs; f++) weight_sum += 1 + f % 8;
 
-    // Slide the window one bin at a time
-    for (int start = first_bin; start + PerfWindowBins <= first_bin + FairSpanBins; start++) begin
+    // Slide the window by step_bins at a time
+    for (int start = first_bin; start + PerfWindowBins <= first_bin + span_bins;
+         start += step_bins) begin
       longint unsigned total = 0;
-      if (start > first_bin)
-        for (int f = 0; f < funcs; f++)
-          running[f] += counted(write, start + PerfWindowBins - 1, f) -
-                        counted(write, start - 1, f);
-      foreach (running[f]) total += running[f];
+      for (int f = 0; f < funcs; f++) begin
+        running[f] = 0;
+        for (int b = start; b < start + PerfWindowBins; b++) running[f] += counted(write, b, f);
+        total += running[f];
+      end
       if (100.0 * real'(total) / real'(DataBytes * PerfWindow) < low_link)
         low_link = 100.0 * real'(total) / real'(DataBytes * PerfWindow);
+      windows++;
+
+      // An empty window has no share to compare with, so it fails
+      if (total == 0) begin
+        if (empty == 0)
+          tb_error($sformatf("%s window from cycle %0d moved no bytes", label, start * PerfBin));
+        empty++;
+        worst = 100.0;
+        continue;
+      end
       for (int f = 0; f < funcs; f++) begin
         real share = real'(total) * real'(1 + f % 8) / real'(weight_sum);
         real deviation = 100.0 * (real'(running[f]) - share) / share;
@@ -373,16 +385,19 @@
           violations++;
         end
       end
-      windows++;
+    end
+    if (windows == 0) begin
+      tb_error($sformatf("%s: span of %0d cycles holds no window", label, span_bins * PerfBin));
+      worst = 100.0;
     end
 
     // Summarize each weight over the whole span
     for (int f = 0; f < funcs; f++) begin
       span[f] = 0;
-      for (int b = first_bin; b < first_bin + FairSpanBins; b++) span[f] += counted(write, b, f);
+      for (int b = first_bin; b < first_bin + span_bins; b++) span[f] += counted(write, b, f);
       span_total += span[f];
     end
-    for (int weight = 1; weight <= 8; weight++) begin
+    for (int weight = 1; weight <= 8 && span_total > 0; weight++) begin
       real low = 1.0e9;
       real high = 0.0;
       for (int f = weight - 1; f < funcs; f += 8) begin
@@ -393,13 +408,14 @@
       tb_note($sformatf("%s weight %0d: %0.3f to %0.3f of the weighted share over the span",
                         label, weight, low, high));
     end
-    tb_note($sformatf("%s: %0d windows of %0d cycles, %0d shares off by more than %0.0f%%",
-                      label, windows, PerfWindow, violations, PerfShareTolerance));
+    tb_note($sformatf("%s: %0d windows of %0d cycles, %0d empty, %0d shares off by over %0.0f%%",
+                      label, windows, PerfWindow, empty, violations, PerfShareTolerance));
     tb_note($sformatf("%s: link at least %0.1f%% in every window", label, low_link));
     tb_note($sformatf("measure: %s_share_worst_error %0.2f%% (target <= %0.0f%%)", label, worst,
                       PerfShareTolerance));
     tb_note($sformatf("%s: worst share f%0d weight %0d in the window from cycle %0d", label,
                       worst_func, 1 + worst_func % 8, worst_start * PerfBin));
+    share_worst = worst;
   endfunction
 
   // Weights 1 to 8 with nonzero minimums, 16 KiB copies backlogged on every function

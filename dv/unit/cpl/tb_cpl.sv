@@ -415,6 +415,35 @@ module tb_cpl;
     issue_lock = 1'b0;
   endtask
 
+  // A fetch dropped at the RQ gate gets no tag, only an answer
+  task automatic issue_dropped(int func, int qnum, int owner);
+    @(posedge clk_i);
+    #0.1;
+    while (issue_lock) begin
+      @(posedge clk_i);
+      #0.1;
+    end
+    issue_lock = 1'b1;
+    rd_issue_valid_i = 1'b1;
+    rd_issue_i = '{
+        tag: '0,
+        tclass: TC_FETCH,
+        func: func_t'(func),
+        qnum: queue_t'(qnum),
+        owner: slot_t'(owner),
+        epoch: 1'b0,
+        len: req_len_t'(32),
+        host_lo: '0,
+        host_addr: '0,
+        dev_off: '0,
+        dropped: 1'b1
+    };
+    @(posedge clk_i);
+    #0.1;
+    rd_issue_valid_i = 1'b0;
+    issue_lock = 1'b0;
+  endtask
+
   // Data read with the host answer planned at once
   task automatic data_read(int func, longint host, int len, longint dev_off, send_e how,
                            status_e outcome);
@@ -847,6 +876,57 @@ module tb_cpl;
     fetch_done.delete();
     fetch_err.delete();
     fetch_seen.delete();
+
+    // Drop fetches while completions of other fetches are delivered
+    $display("Test: dropped fetches");
+    begin
+      int split;
+      split = FetchIds / 2;
+      rc_gap_pct = 0;
+      fork
+        begin
+          for (int id = 0; id < split; id++) begin
+            req_t r;
+            longint host;
+            host = (longint'($urandom()) << 12) + 256 * $urandom_range(15);
+            r = '{
+                tclass: TC_FETCH,
+                func: fn(id),
+                qnum: id % 16,
+                owner: id,
+                host: host,
+                dev_off: 0,
+                len: 256,
+                epoch: 0,
+                outcome: ST_OK
+            };
+            issue(TC_FETCH, r.func, r.qnum, id, host, 0, r.len, 0, tag);
+            reqs[tag] = r;
+            plan_completions(tag, r, SEND_NORMAL);
+          end
+        end
+        begin
+          for (int id = split; id < FetchIds; id++) begin
+            for (int c = 0; c < 2000 && !dut.rx_fetch_cpl_valid; c++) @(posedge clk_i);
+            issue_dropped(fn(id), id % 16, id);
+          end
+        end
+      join
+      wait_idle(50000);
+      rc_gap_pct = 6;
+      for (int id = 0; id < FetchIds; id++) begin
+        if (!fetch_done.exists(id)) error($sformatf("fetch %0d never answered", id));
+        else if (id < split && fetch_err[id]) error($sformatf("fetch %0d ended in error", id));
+        else if (id >= split && (!fetch_err[id] || fetch_status[id] != ST_GATE_DROP))
+          error($sformatf("dropped fetch %0d answered with status %0d", id, fetch_status[id]));
+      end
+    end
+    check("cpl_dropped_fetch", 1'b1);
+    foreach (reqs[t]) if (reqs[t].tclass != TC_DATA) reqs.delete(t);
+    fetch_done.delete();
+    fetch_err.delete();
+    fetch_seen.delete();
+    fetch_status.delete();
 
     // Poison, UR, CA and CRS end data reads with nothing written
     $display("Test: completion errors");

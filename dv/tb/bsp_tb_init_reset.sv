@@ -1,0 +1,16 @@
+// Reset edge for a random initial state
+
+module bsp_tb_init_reset ();
+
+  import bsp_tb_init_pkg::*;
+
+  // Raise the reset for 1 ps, then drop it, because the reset starts low and the asynchronous
+  // resets would otherwise act only at the first clock edge
+  initial begin
+    if (enabled()) begin
+      bsp_tb_top.rst_n = 1'b1;
+      #1 bsp_tb_top.rst_n = 1'b0;
+    end
+  end
+
+endmodule
