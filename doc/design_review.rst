@@ -127,7 +127,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with up to eight neighbouring leaves, so one walk serves 32 KiB of a sequential copy.
      - ``test_throughput_translation_misses``
-     - fails (20.8% H2D, 8.1% D2H), known issue
+     - fails (32.5% H2D, 26.9% D2H), known issue
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high
@@ -135,17 +135,17 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - ``test_flr_several_vfs`` (FLR done within 600 cycles for each)
      - passes (150 cycles)
    * - T1
-     - The completion drain is one in-order job queue. A job of a function in teardown is cancelled only at the head, so with other functions' lines ahead of it and AXI write backpressure, FLR done came 612 cycles after the VF's last completion.
+     - The completion drain was one in-order job queue, and a job of a function in teardown was cancelled only at its head. With other functions' lines ahead of it and AXI write backpressure, FLR done came 793 cycles after the VF's last completion.
      - high
-     - Lines of a function in teardown are freed, and its busy count dropped, without waiting for other functions' AXI writes. Only bursts of that function already sent are waited for.
-     - ``test_flr_behind_other_drain``
+     - Finished reads wait in one list per function, and the lists of functions in teardown are served first. Their reads, and queued jobs of such a function that have not sent a beat, are purged: the lines are freed as a group, and the tag and busy count are returned without an AXI write. Only a job whose bursts have started is written and waited for.
+     - ``test_flr_behind_other_drain``, unit test ``cpl_teardown_behind_other_writes``
      - passes (53 cycles)
    * - T2
-     - A table walk for a VF, already marked stale by the VF's FLR invalidation, held FLR done until its host read returned, about one round trip past the limit.
+     - A table walk for a VF, already marked stale by the VF's FLR invalidation, held FLR done until its host read returned, 612 cycles after the VF's last completion. The scheduler's lookup waited for the walk's completion.
      - high
-     - A table read is counted against no function. Its walker and tag stay busy until its completion or timeout, and FLR done does not wait for it.
-     - ``test_flr_stale_walk``
-     - fix not landed; test fails (612 cycles), known issue
+     - Table reads are counted against no function. A lookup attached to a stale-marked walk is answered with a retry one cycle later, so the requesting unit drops the torn-down function's work. The walker and tag stay busy until the completion or timeout.
+     - ``test_flr_stale_walk``, unit test ``cpl_walk_no_function``
+     - passes (FLR done 146 cycles after the request, 454 cycles before the walk's completion)
    * - T3
      - ``test_flr_several_vfs`` checked FLR done against 664 cycles instead of 600.
      - medium
@@ -157,22 +157,22 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - medium
      - A test that checks each FLR done, the PF's queues and the PF's share during the teardown.
      - ``test_flr_all_vfs_pf_traffic``
-     - fails on an RQ handshake assertion, known issue
+     - passes (every FLR done within 146 cycles, PF at 97.6% of its read and 99.9% of its write share)
    * - T5
      - Translation faults of the queue client carried queue 0, because bsp_xlat did not know the queue. A refused queue-register write also logged queue 0, and a bad ring size at enable halted the queue without FK_QUEUE_HALT.
      - medium
      - Translation requests carry the queue. bsp_regs logs the queue of a queue-register offset, and a ring-size halt raises FK_QUEUE_HALT.
      - ``test_fault_log_fields`` (queue field of every fault class)
-     - queue fields pass for every class but FK_GATE_DROP, known issue
+     - passes for every class. Write and record headers now carry their queue to the RQ gate for FK_GATE_DROP
    * - T6
      - The full-size design never reached a timed netlist, because logic in flip-flop tables was too large for synthesis to finish.
      - high
      - Tables read at one index per cycle move into RAMs behind the wrappers, and multi-port tables are written as explicit flop arrays.
      - ``make synth``
-     - not done, known issue
+     - two attempts, no netlist; known issue with the best figures in doc/synthesis.rst
    * - T7
      - Several modules were past 600 lines of logic, two round-robin pickers repeated each other and both RAM wrappers repeated the macro choice.
      - low
-     - bsp_sched_ctx, bsp_msix and bsp_queue_state are split at pipeline and table boundaries, bsp_rr_arb is the one arbiter and bsp_ram_pkg holds the macro choice. bsp_cpl_drain is not split yet.
+     - bsp_sched_ctx, bsp_msix and bsp_queue_state are split at pipeline and table boundaries, bsp_rr_arb is the one arbiter and bsp_ram_pkg holds the macro choice. bsp_cpl_drain is split into shaping, AXI moves, write retirement and the purge.
      - Full top-level list, unchanged results
-     - passes; bsp_cpl_drain split not landed
+     - passes

@@ -47,8 +47,13 @@ that cover them are in `doc/design_review.rst`. Software sees the block through 
 | `make model` | Murphi models of the tag lifecycle and the invalidation pipeline (needs `rumur`) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner |
 | `make synth-stat` | Cells and flop bits per unit from a generic Yosys pass |
+| `make coverage` | Line, branch and cover point coverage of the top-level tests against 90% |
+| `make formal` | SymbiYosys proofs at the reduced sizes (`FORMAL_CI=1` for the CI set) |
+| `make mutants` | Planted faults of dv/mutants.tsv, each on a copy of the tree (`MUTANT_UNITS` for some units) |
+| `make random` | More seeds of the mixed random test than CI runs (`RANDOM_SEEDS`) |
 
-The test command used by CI is `make test`, after `make lint` and `make elab`.
+The test command used by CI is `make test`, after `make lint` and `make elab`, with coverage, the CI proofs and the
+mutants of bsp_cpl, bsp_sched and bsp_xlat beside it.
 
 ## Measured results
 
@@ -58,22 +63,29 @@ known-issues list below.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 92.4% | `test_throughput_both_directions` |
-| D2H rate, same run | at least 90% | 94.3% | `test_throughput_both_directions` |
-| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.2% | `test_throughput_misaligned` |
-| Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | within 5% in both windows measured, link at 93.8% | `test_fairness_weights_with_minimums` |
-| 256-byte copy on one function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,425 and 1,403 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
-| FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 150 cycles | `test_flr_several_vfs` |
-| Write share, weights 1 to 8, non-zero minimums, D2H only, every 65,536-cycle window | within 5% of the weighted share | 2.01% worst deviation | `test_fairness_writes` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.3% D2H | `test_throughput_weight_one` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
-| FLR done with a stale table walk in flight | within 600 cycles | 612 cycles | `test_flr_stale_walk` |
+| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
+| D2H rate, same run | at least 90% | 93.5% | `test_throughput_both_directions` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.4% D2H | `test_throughput_weight_one` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 32.5% H2D, 26.9% D2H (misses) | `test_throughput_translation_misses` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
+| Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
+| Write share, same, D2H only | within 5% | 2.02% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.37%, writes 120.52% (misses) | `test_fairness_sliding_windows` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,391 and 1,389 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
+| FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 53 cycles | `test_flr_behind_other_drain` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.6% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.7%, writes 18.7% (misses) | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.3% to 100% | `test_fault_storm_share` |
 
-Synthesis (`make synth`) has not produced a full-size netlist yet. A generic Yosys pass (`make synth-stat`) counts
-1,337,647 bit-level cells and 169,689 flop bits. Run alone from the same configuration and constraints, bsp_xlat
-(204,226 cells) has +74 ps, bsp_func (85,924) +162 ps, bsp_wr (68,411) +534 ps and bsp_regs (12,701) +594 ps of setup
-slack at the slow corner before placement. The details are in `doc/synthesis.rst`.
+Synthesis (`make synth`) has not produced a full-size netlist. The second attempt, on the tree with bsp_msix_msg,
+bsp_queue_flags, bsp_queue_track and bsp_sched_quota restructured, was still in ABC after 175 minutes, 55 of them on
+bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same configuration and constraints,
+bsp_queue_track (45,495 cells) has +396 ps, bsp_queue_flags (93,789) +656 ps, bsp_sched_quota (39,984) +359 ps,
+bsp_xlat (204,226) +74 ps, bsp_func (85,924) +162 ps, bsp_wr (68,411) +534 ps and bsp_regs (12,701) +594 ps of setup
+slack at the slow corner before placement, and bsp_msix (86,296) misses by 438 ps. The details are in
+`doc/synthesis.rst`.
 
 ## Verification
 
@@ -89,27 +101,51 @@ concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound into 
 | Lint, full and reduced size | `make lint` | yes | clean |
 | Elaboration | `make elab` | yes | clean |
 | Unit and top-level tests | `make test` | yes | all pass except the known issues below |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 99.2% of lines, 97.0% of branches, 7 of 9 cover points (two listed as known issues in dv/coverage_known_misses.txt) |
+| SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
+| SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all pass (depths in formal/sby/README.rst) |
+| Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | the 12 rows of these units all killed; of the other 18 rows, 11 were killed (row 15 by hand) and rows 6 and 25 survived on an earlier tree, and rows 32 and 34 to 37 have not been run |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| SymbiYosys proofs | `make formal` | no, about 45 minutes | barrier unbounded; tag, line and stale-walk properties bounded (depths and the run they come from in formal/sby/README.rst) |
-| Planted faults | `make mutants` | no | 30 drawn in dv/mutants.tsv, none run yet |
+| Mixed random traffic, 100 more seeds | `make random` | no | see below |
 | Synthesis | `make synth` | no | see above |
+
+CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
+by the seed, so state that is not reset shows up as a failure. It runs the listed tests in four shards beside the
+unit testbenches and the CI proofs.
+
+`test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
+weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
+completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
+backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). Its last run covered seeds 101 to 110
+only, on an earlier tree, and none passed: nine saw a late FLR done, two an AXI access during teardown, one an RQ
+header withdrawn, one a lost MSI-X message and one an FK_AXI_WR bit missing from a function's fault status. Seeds
+111 to 200 have not been run.
 
 ## Known issues
 
-- Writes miss their weighted shares when reads and writes run together (`test_fairness_mixed`), because some
-  D2H queues hold no descriptors for whole windows. Writes alone pass (`test_fairness_writes`).
-- A table walk stale-marked by an FLR's invalidation still holds FLR done until its host read returns, 612 cycles
-  in `test_flr_stale_walk`.
-- During an FLR, other functions keep 99.0% of their read share but only 0% to 93.5% of their write share
-  (`test_flr_share`), from the same descriptor starvation. Before the write DRR fix the test also saw the VF start an
-  AXI read after its teardown began.
-- `test_fault_log_fields` sees an FK_GATE_DROP entry with queue 0 where the model expects the descriptor's queue, and
-  FLR of all 63 VFs under PF traffic fires an RQ handshake assertion in bsp_sched_rq (`test_flr_all_vfs_pf_traffic`).
-- With every 4 KiB copy on a new page, 64 functions reach 20.9% H2D and 7.2% D2H
-  (`test_throughput_translation_misses`, which also finds 28 queues with no record 100,000 cycles after their
-  doorbells). Walks reread the upper levels and nearly every page needs its own leaf walk.
-- Coverage is not collected, and formal and mutant runs are not yet part of CI.
-- The full-size design has not been synthesized or timed. A first full-size run of `make synth` was stopped after
-  130 minutes in ABC (bsp_msix_msg took 52 minutes, bsp_queue_track was still running). Only bsp_xlat, bsp_func,
-  bsp_wr and bsp_regs were timed alone (positive slack).
-- A single queue keeps one descriptor fetch outstanding, so one function alone on one queue does not reach full rate.
+- Writes miss their weighted shares when reads and writes run together (`test_fairness_mixed`, 99.93% in the worst
+  window; `test_fairness_sliding_windows`, 120.52%), and during one VF's FLR other functions keep only 18.7% of their
+  write share (`test_flr_share`). The shared descriptor slots are not divided between functions, so functions that
+  take many shared slots early keep them and other functions' D2H queues run dry. Reads stay within 2.4%, and writes
+  alone pass (`test_fairness_writes`).
+- A lookup that waits for a free walker when its function's FLR comes starts a new walk after it, which holds FLR
+  done. `test_random_mixed` seeds 2, 3 and 4 see FLR done 2,992 to 8,814 cycles late.
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 32.5% H2D and 26.9% D2H
+  (`test_throughput_translation_misses`). The 1,024-entry leaf cache holds the leaf groups of 128 copies beside the
+  table pointers and ring pages, so groups are evicted before their copy reaches them and the eight walkers saturate.
+- Table reads that run to the completion timeout can hold every walker, and an MSI-X lookup has no walker of its own,
+  so a message that needs a walk can be sent thousands of cycles late. A message slot waiting for its translation has
+  no time limit.
+- Two cover points are not reached by any test (dv/coverage_known_misses.txt).
+- Planted faults 6 (bsp_wr staging count reset) and 25 (bsp_msix_table vector control) survive their tests, which
+  never overflow the D2H staging or make a masking vector-control write the first write to an entry. Rows 32 and 34
+  to 37 and the rows outside bsp_cpl, bsp_sched and bsp_xlat are not part of CI yet.
+- The specification says in one place that a lookup needing a table read faults while the PF's bus mastering is off,
+  and in another that table reads wait. The reference model faults. No test exercises the case.
+- The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
+  minutes, 55 of them on bsp_queue_state (bsp_msix_msg took 1 minute, 52 in the first attempt), so the run misses its
+  hour.
+  bsp_msix misses timing alone by 438 ps on table read paths from its register port and by 107 ps on the event scan
+  path, which is not pipelined yet.
+- A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
+  the link rate (34.3% reads, 30.6% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
