@@ -533,7 +533,7 @@ The block sends these requests, each as a memory read (MRd) or memory write (MWr
      - 4 bytes
      - Translated, write permission
 
-Every header passes a gate before it reaches RQ. Its function must have bus mastering and must not be in teardown, and a translated request must carry a translation of its own function with the permission it needs. A header that fails is not sent, its payload is discarded, and FK_GATE_DROP is raised.
+Every header passes a gate before it reaches RQ. Its function must have bus mastering and must not be in teardown, and a translated request must carry a translation of its own function with the permission it needs. A header that fails is not sent, its payload is discarded, and FK_GATE_DROP is raised. The gate judges a header when it is offered. An offered header stays on RQ until it is accepted, so a header offered before its function lost bus mastering, entered teardown or left the enabled set can still be accepted after that change.
 
 RC
 --
@@ -1136,6 +1136,8 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off, a lookup that needs a table read faults.
 
 The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. When a level 0 read returns, every valid leaf among its eight entries is placed in the 4 KiB cache, so a copy that moves through consecutive pages needs one table read for every 32 KiB. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
+
+No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 
 The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a leaf that has been used once, else into an entry not used yet, else into any way. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB regions it overlaps.
 

@@ -336,7 +336,7 @@ module bsp_queue_retire
   always_comb begin
     for (int i = 0; i < RecordEntries; i++) begin
       idle_vec[i] = rec_state_q[i] == RE_IDLE;
-      xlat_vec[i] = rec_state_q[i] == RE_XLAT;
+      xlat_vec[i] = rec_state_q[i] == RE_XLAT && !func_teardown_i[rec_func_q[i]];
       fail_vec[i] = rec_state_q[i] == RE_FAIL;
     end
     idle_id = lowest(idle_vec);
@@ -454,6 +454,13 @@ module bsp_queue_retire
         end
       end
 
+      // Drop a record of a function in teardown before its lookup, which would only be retried
+      for (int i = 0; i < RecordEntries; i++) begin
+        if (rec_state_q[i] == RE_XLAT && func_teardown_i[rec_func_q[i]]) begin
+          rec_state_q[i] <= RE_FAIL;
+        end
+      end
+
       if (send_pop) rec_state_q[send_id] <= RE_IDLE;
       if (fail_push) rec_state_q[fail_id] <= RE_IDLE;
     end
@@ -567,6 +574,14 @@ module bsp_queue_retire
       pop_in = '{
           qid: rec_qid_q[send_id],
           slot: rec_slot_q[send_id],
+          advance: 1'b0,
+          halt: 1'b0,
+          code: ST_OK
+      };
+    end else if (func_teardown_i[rec_func_q[fail_id]]) begin
+      pop_in = '{
+          qid: rec_qid_q[fail_id],
+          slot: rec_slot_q[fail_id],
           advance: 1'b0,
           halt: 1'b0,
           code: ST_OK

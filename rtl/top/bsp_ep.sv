@@ -269,6 +269,7 @@ module bsp_ep
     .reg_ack_o       (reg_ack[RU_XLAT]),
     .reg_rsp_o       (reg_rsp[RU_XLAT]),
     .func_enabled_i  (func_enabled),
+    .func_teardown_i (func_teardown),
     .req_valid_i     (xlat_req_valid),
     .req_ready_o     (xlat_req_ready),
     .req_i           (xlat_req),

@@ -18,6 +18,7 @@ module bsp_xlat
 
     // Function state
     input func_mask_t func_enabled_i,
+    input func_mask_t func_teardown_i,
 
     // Lookups
     input  logic      [NumXlatClient-1:0] req_valid_i,
@@ -153,6 +154,7 @@ module bsp_xlat
       .req_i,
       .rsp_valid_o,
       .rsp_o,
+      .teardown_i             (func_teardown_i),
       .bypass_i               (bypass),
       .root_i                 (root),
       .cap_leaf_i             (cap_leaf),

@@ -18,6 +18,7 @@ module bsp_xlat_lookup
     output xlat_rsp_t [NumXlatClient-1:0] rsp_o,
 
     // Per-function settings
+    input func_mask_t               teardown_i,
     input func_mask_t               bypass_i,
     input ppn_t       [NumFunc-1:0] root_i,
     input cap_t       [NumFunc-1:0] cap_leaf_i,
@@ -100,6 +101,7 @@ module bsp_xlat_lookup
     logic write;
     logic epoch;
     logic stale;
+    logic teardown;
     logic bypass;
     walker_t walker;
     logic last;
@@ -122,6 +124,7 @@ module bsp_xlat_lookup
   // Slots
   slot_state_e [NumLookupSlot-1:0] slot_state_q;
   slot_mask_t slot_probe_q;
+  slot_mask_t slot_teardown_q;
   walker_t [NumLookupSlot-1:0] slot_walker_q;
   slot_t [NumLookupSlot-1:0] slot_q;
 
@@ -141,7 +144,7 @@ module bsp_xlat_lookup
 
   slot_mask_t respond_ready, waiting, free_slot;
   lookup_slot_t respond_slot, replay_slot, replay_after, free_index, replay_pointer_q;
-  logic respond_any, replay_any, free_any;
+  logic respond_any, replay_any, free_any, walker_any;
   logic take_respond, take_sweep, take_fill, take_replay, take_client;
   client_t client_pick;
   logic client_any;
@@ -158,7 +161,7 @@ module bsp_xlat_lookup
   // The tag of a hit entry was compared in the cache
   leaf_entry_t leaf_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic stale_now, epoch_ok, range_fault;
+  logic stale_now, teardown_now, epoch_ok, range_fault;
   walker_mask_t merge_now;
   walker_t merge_index, free_walker;
   logic upper_fine, respond, attach, wait_walker, start, probe;
@@ -198,12 +201,15 @@ module bsp_xlat_lookup
     else walker_retry_q <= walker_retry_i & ~walker_free_i;
   end
 
-  // Find slots that need the pipeline
+  // Find slots that need the pipeline. A waiting slot of a function in teardown replays without
+  // a free walker, because its answer is a retry and teardown must not wait for the walkers.
+  assign walker_any = walker_free_i != '0;
+
   always_comb begin
     for (int unsigned s = 0; s < NumLookupSlot; s++) begin
       respond_ready[s] = slot_state_q[s] == SL_ATTACHED
                       && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
-      waiting[s] = slot_state_q[s] == SL_WAITING;
+      waiting[s] = slot_state_q[s] == SL_WAITING && (walker_any || slot_teardown_q[s]);
       free_slot[s] = slot_state_q[s] == SL_FREE;
     end
   end
@@ -223,7 +229,7 @@ module bsp_xlat_lookup
       replay_slot = replay_after;
     end
     respond_any = respond_ready != '0;
-    replay_any = waiting != '0 && walker_free_i != '0;
+    replay_any = waiting != '0;
     free_any = free_slot != '0;
   end
 
@@ -373,6 +379,8 @@ module bsp_xlat_lookup
       p2_set_q <= p1_set;
       p2_q.epoch <= epoch_i[p1_q.func];
       p2_q.bypass <= bypass_i[p1_q.func];
+      p2_q.teardown <= teardown_i[p1_q.func];
+      if (teardown_i[p2_q.func]) p3_q.teardown <= 1'b1;
       if (mark_i && scope_i.mask[p1_q.func]) p2_q.stale <= 1'b1;
       if (mark_i && scope_i.mask[p2_q.func]) p3_q.stale <= 1'b1;
       p3_merge_q <= merge_match;
@@ -385,6 +393,7 @@ module bsp_xlat_lookup
 
   // Decide a lookup
   assign stale_now = p3_q.stale || (mark_i && scope_i.mask[p3_q.func]);
+  assign teardown_now = p3_q.teardown || teardown_i[p3_q.func];
   assign epoch_ok = p3_q.epoch == epoch_next[p3_q.func];
   assign range_fault = p3_q.iova[HostAddrW-1:IovaW] != '0;
   assign merge_now = p3_merge_q & walker_mergeable_i;
@@ -418,7 +427,8 @@ module bsp_xlat_lookup
     rsp.fault = XF_NONE;
     if (p3_q.valid && p3_q.kind == OP_LOOKUP) begin
       respond = 1'b1;
-      if (stale_now || !epoch_ok) begin
+      // Answer a function in teardown with a retry, which its client discards, so no walk starts
+      if (stale_now || !epoch_ok || teardown_now) begin
         rsp.retry = 1'b1;
       end else if (p3_q.bypass) begin
         found = 1'b1;
@@ -511,9 +521,13 @@ module bsp_xlat_lookup
     if (!rst_ni) begin
       slot_state_q <= '{default: SL_FREE};
       slot_probe_q <= '0;
+      slot_teardown_q <= '0;
       slot_walker_q <= '0;
       slot_q <= '0;
     end else begin
+      for (int unsigned s = 0; s < NumLookupSlot; s++) begin
+        slot_teardown_q[s] <= teardown_i[slot_q[s].func];
+      end
       if (take_client) begin
         slot_state_q[free_index] <= SL_PIPE;
         slot_q[free_index] <= '{
@@ -615,6 +629,7 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupLargeOwnFunc,
               p3_q.valid && p3_q.kind == OP_LOOKUP && large_hit_i |-> large_i.func == p3_q.func)
   `BSP_ASSERT(LookupStaleNoStart, start |-> !stale_now && epoch_ok)
+  `BSP_ASSERT(LookupTeardownNoStart, start |-> !teardown_i[p3_q.func])
   `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
 
   // Fills name the set of their leaf through the group base

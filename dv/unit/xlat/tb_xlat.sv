@@ -37,6 +37,7 @@ module tb_xlat;
       .reg_ack_o       (reg_ack),
       .reg_rsp_o       (reg_rsp),
       .func_enabled_i  ('1),
+      .func_teardown_i ('0),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_i           (req),
