@@ -35,6 +35,7 @@ module bsp_queue_slots
   localparam int unsigned GroupSelW = (NumGroup > 1) ? $clog2(NumGroup) : 1;
   localparam int unsigned SharedW = $clog2(NumSlot + 1);
   localparam int unsigned EventW = $bits(quota_event_t);
+  localparam int unsigned SlotReserve = SlotShared / 8;
 
   // Free bitmap and its per-group summary
   logic [NumSlot-1:0] free_q, free_d;
@@ -53,7 +54,8 @@ module bsp_queue_slots
   logic [DescCountW-1:0] apply_count;
   logic [SlotCountW-1:0] used_old, used_new;
   logic [SharedW-1:0] shared_room;
-  logic [NumFunc-1:0][SlotCountW:0] guaranteed, own_room, room;
+  logic [NumFunc-1:0][SlotCountW:0] guaranteed, own_room, room, allow;
+  logic [SharedW-1:0] spare;
   logic unreserve_room, free_room;
 
   function automatic logic [SlotCountW-1:0] excess(logic [SlotCountW-1:0] used);
@@ -180,6 +182,22 @@ module bsp_queue_slots
     end
   end
 
+  // Size the split between a function's queues
+  // Leave the last SlotReserve shared slots out of the split. While the pool is short, queues
+  // that hold their part stop growing, so a queue that has just retired a descriptor can refill.
+  always_comb begin
+    spare = (shared_q < SharedW'(SlotShared - SlotReserve))
+            ? SharedW'(SlotShared - SlotReserve) - shared_q : '0;
+    for (int f = 0; f < NumFunc; f++) begin
+      allow[f] = (used_q[f] > SlotCountW'(SlotMinPerFunc)) ? {1'b0, used_q[f]}
+                                                           : (SlotCountW + 1)'(SlotMinPerFunc);
+      if (32'(spare) >= SlotMaxPerFunc) allow[f] = (SlotCountW + 1)'(SlotMaxPerFunc);
+      else allow[f] = allow[f] + (SlotCountW + 1)'(spare);
+      if (allow[f] > (SlotCountW + 1)'(SlotMaxPerFunc))
+        allow[f] = (SlotCountW + 1)'(SlotMaxPerFunc);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_o <= '0;
@@ -189,7 +207,7 @@ module bsp_queue_slots
       for (int f = 0; f < NumFunc; f++) begin
         avail_o[f] <= (room[f] > (SlotCountW + 1)'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)
                                                                  : DescCountW'(room[f]);
-        allow_o[f] <= SlotCountW'({1'b0, used_q[f]} + room[f]);
+        allow_o[f] <= SlotCountW'(allow[f]);
         busy_o[f] <= used_q[f] != '0;
       end
     end
