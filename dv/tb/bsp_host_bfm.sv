@@ -100,6 +100,8 @@ module bsp_host_bfm
 
   // Sideband history for the gate check
   longint unsigned bme_low_since[NumFunc];
+  longint unsigned enabled_last[NumFunc];
+  longint unsigned offered_at;
   int unsigned bad_tlps;
   int unsigned dropped_reads;
   int unsigned reads_seen;
@@ -262,11 +264,15 @@ module bsp_host_bfm
                          start, bytes));
       return 0;
     end
-    if (!func_enabled(func)) begin
+    // A header offered before its function lost the right to send may still be taken, because
+    // an offered header stays until it is accepted
+    if (!func_enabled(func) && cycle > enabled_last[func] + 8 &&
+        enabled_last[func] < offered_at) begin
       tb_error($sformatf("RQ from function %0d which is not enabled", func));
       return 0;
     end
-    if (!sb_bme_i[func] && cycle > bme_low_since[func] + 8) begin
+    if (!sb_bme_i[func] && cycle > bme_low_since[func] + 8 &&
+        bme_low_since[func] < offered_at) begin
       tb_error($sformatf("RQ from function %0d without bus mastering", func));
       return 0;
     end
@@ -645,14 +651,18 @@ module bsp_host_bfm
     sending = 0;
     history = '0;
     foreach (bme_low_since[i]) bme_low_since[i] = 0;
+    foreach (enabled_last[i]) enabled_last[i] = 0;
+    offered_at = 0;
   end
 
   // Model state changes at the edge and is read again within the same edge
   /* verilator lint_off BLKSEQ */
   // Sideband history
   always @(posedge clk_i) begin
-    for (int f = 0; f < int'(NumFunc); f++)
+    for (int f = 0; f < int'(NumFunc); f++) begin
       if (sb_bme_i[f]) bme_low_since[f] = cycle;
+      if (func_enabled(f)) enabled_last[f] = cycle;
+    end
   end
 
   // Request intake
@@ -695,6 +705,8 @@ module bsp_host_bfm
         beat.last = rq_data_last_i;
         beats.push_back(beat);
       end
+      // Note where the next header's offer can begin
+      if (!rq_hdr_valid_i || rq_hdr_ready_o) offered_at = cycle + 1;
       pair_writes();
       release_reads();
       rq_hdr_ready_o <= !rng.chance(hdr_stall_pct);
