@@ -117,6 +117,8 @@ module bsp_cpl_drain
   logic drop_valid, drop_take;
   purge_entry_t drop;
   logic start, start_dropped;
+  logic sent_valid;
+  logic [1:0] sent;
   logic purge_fire, move_end_valid, purge_end_valid;
   job_end_t move_end, purge_end;
   logic retire_done_valid;
@@ -280,6 +282,7 @@ module bsp_cpl_drain
     end
 
     aw_d = '{
+        func: p4_q.entry.func,
         line_addr: p4_q.addr[DevAddrW-1:6],
         next_page: p4_q.next_page,
         first_burst: first_burst,
@@ -330,6 +333,8 @@ module bsp_cpl_drain
       .drop_take_i    (drop_take),
       .start_o        (start),
       .start_dropped_o(start_dropped),
+      .sent_valid_o   (sent_valid),
+      .sent_o         (sent),
       .list_block_i   (purge_fire),
       .list_read_o,
       .list_tag_o,
@@ -366,6 +371,8 @@ module bsp_cpl_drain
       .resp_count_o   (resp_count),
       .start_i        (start),
       .start_dropped_i(start_dropped),
+      .sent_valid_i   (sent_valid),
+      .sent_i         (sent),
       .axi_bvalid_i,
       .axi_bready_o,
       .axi_bid_i,

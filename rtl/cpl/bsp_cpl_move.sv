@@ -27,6 +27,10 @@ module bsp_cpl_move
     output logic start_o,
     output logic start_dropped_o,
 
+    // Bursts sent for each write address, in job order
+    output logic       sent_valid_o,
+    output logic [1:0] sent_o,
+
     // Line buffer
     input  logic                   list_block_i,
     output logic                   list_read_o,
@@ -61,6 +65,7 @@ module bsp_cpl_move
 );
 
   localparam int unsigned WDepth = 4;
+  localparam int unsigned BurstDepth = 16;
   localparam int unsigned JobPtrW = $clog2(JobDepth);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam logic [AxiIdW-1:0] WriteId = '0;
@@ -123,10 +128,12 @@ module bsp_cpl_move
   logic aw_ready, aw_valid, aw_pop;
   aw_entry_t aw_head;
   logic aw_drop_valid, aw_drop, aw_drop_ready;
-  logic w_in, w_ready, w_valid;
+  logic aw_live, aw_cut, aw_fire, aw_last;
+  logic aw_second_q, aw_shown_q, aw_sent_q;
+  logic w_in, w_ready, w_valid, w_take;
   w_beat_t w_d, w_head;
   logic [$clog2(WDepth+1)-1:0] w_count;
-  logic aw_second_q;
+  logic burst_push, burst_ready, burst_valid, burst_send, burst_pop;
 
   function automatic logic [JobPtrW-1:0] next_job(logic [JobPtrW-1:0] pointer);
     return (pointer == JobPtrW'(JobDepth - 1)) ? '0 : pointer + 1'b1;
@@ -286,12 +293,33 @@ module bsp_cpl_move
       .in_ready_o (w_ready),
       .in_data_i  (w_d),
       .out_valid_o(w_valid),
-      .out_ready_i(axi_wready_i),
+      .out_ready_i(w_take),
       .out_data_o (w_head),
       .count_o    (w_count)
   );
 
-  assign axi_wvalid_o = w_valid;
+  // Pass each burst's beats to W once its address is presented, or discard them for a burst
+  // that teardown stopped
+  bsp_fifo #(
+      .Width(1),
+      .Depth(BurstDepth)
+  ) u_burst (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (burst_push),
+      .in_ready_o (burst_ready),
+      .in_data_i  (!aw_cut),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (burst_send),
+      .count_o    ()
+  );
+
+  assign w_take = w_valid && burst_valid && (!burst_send || axi_wready_i);
+  assign burst_pop = w_take && w_head.last;
+
+  assign axi_wvalid_o = w_valid && burst_valid && burst_send;
   assign axi_wdata_o  = w_head.data;
   assign axi_wstrb_o  = w_head.strb;
   assign axi_wlast_o  = w_head.last;
@@ -329,20 +357,41 @@ module bsp_cpl_move
       .count_o    ()
   );
 
-  assign axi_awvalid_o = aw_valid && aw_drop_valid && !aw_drop;
+  // Present no burst whose function is in teardown. A burst once presented stays until taken,
+  // as AXI requires, so the check is made only before its first cycle.
+  assign aw_live = aw_valid && aw_drop_valid && !aw_drop;
+  assign aw_cut = aw_live && !aw_shown_q && func_teardown_i[aw_head.func];
+  assign aw_last = aw_second_q || aw_head.second_burst == '0;
+  assign axi_awvalid_o = aw_live && !aw_cut;
+  assign aw_fire = axi_awvalid_o && axi_awready_i;
   assign axi_awid_o = WriteId;
   assign axi_awaddr_o = aw_second_q ? {aw_head.next_page, 12'b0} : {aw_head.line_addr, 6'b0};
   assign axi_awlen_o = 8'(aw_second_q ? aw_head.second_burst : aw_head.first_burst) - 8'd1;
   assign axi_awsize_o = 3'd6;
   assign axi_awburst_o = 2'b01;
-  assign aw_pop = (aw_valid && aw_drop_valid && aw_drop)
-                  || (axi_awvalid_o && axi_awready_i
-                      && (aw_second_q || aw_head.second_burst == '0));
+  assign aw_pop = (aw_valid && aw_drop_valid && aw_drop) || ((aw_fire || aw_cut) && aw_last);
+  assign burst_push = aw_cut || (axi_awvalid_o && !aw_shown_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) aw_second_q <= 1'b0;
-    else if (axi_awvalid_o && axi_awready_i) aw_second_q <= !aw_pop;
+    if (!rst_ni) begin
+      aw_second_q <= 1'b0;
+      aw_shown_q  <= 1'b0;
+      aw_sent_q   <= 1'b0;
+    end else begin
+      aw_shown_q <= axi_awvalid_o && !axi_awready_i;
+      if (aw_pop) begin
+        aw_second_q <= 1'b0;
+        aw_sent_q   <= 1'b0;
+      end else if (aw_fire || aw_cut) begin
+        aw_second_q <= 1'b1;
+        aw_sent_q   <= aw_fire;
+      end
+    end
   end
+
+  // Report the bursts sent when the address entry leaves
+  assign sent_valid_o = aw_pop;
+  assign sent_o = 2'(aw_sent_q) + 2'(aw_fire);
 
 `ifndef SYNTHESIS
   // Pair W bursts with AW lengths in order. The subordinate may take a whole W burst before its
@@ -350,9 +399,8 @@ module bsp_cpl_move
   logic [7:0] aw_lens_q[$];
   logic [8:0] w_lens_q[$];
   logic [8:0] w_beats_q;
-  logic aw_fire, w_end, w_len_ok, aw_len_ok;
+  logic w_end, w_len_ok, aw_len_ok;
 
-  assign aw_fire = axi_awvalid_o && axi_awready_i;
   assign w_end = axi_wvalid_o && axi_wready_i && axi_wlast_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -406,6 +454,9 @@ module bsp_cpl_move
   `BSP_ASSERT(AwNoOverflow, aw_push_i |-> aw_ready)
   `BSP_ASSERT(WNoOverflow, w_in |-> w_ready)
   `BSP_ASSERT(AwDropNoOverflow, start_o && !job.discard |-> aw_drop_ready)
+  `BSP_ASSERT(BurstNoOverflow, burst_push |-> burst_ready)
+  `BSP_ASSERT(AwCutNotShown, aw_cut |-> !aw_shown_q && !axi_awvalid_o)
+  `BSP_ASSERT(AwShownHeld, aw_shown_q |-> axi_awvalid_o)
   `BSP_ASSERT(DropNotStarted, skip |-> item_q == '0)
   `BSP_ASSERT(DropTakeValid, drop_take_i |-> drop_valid_o)
   `BSP_ASSERT(CommittedLive, item_q != '0 |-> job_valid && !job_dropped)

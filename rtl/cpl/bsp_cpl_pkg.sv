@@ -137,6 +137,7 @@ package bsp_cpl_pkg;
 
   // Write address of a job, one or two bursts
   typedef struct packed {
+    func_t                 func;
     logic [DevAddrW-1:6]   line_addr;
     logic [DevAddrW-1:12]  next_page;
     logic [BeatCountW-1:0] first_burst;

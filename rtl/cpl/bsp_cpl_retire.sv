@@ -18,6 +18,10 @@ module bsp_cpl_retire
     input logic start_i,
     input logic start_dropped_i,
 
+    // Bursts sent for each job with a write address, fewer when teardown stopped one
+    input logic       sent_valid_i,
+    input logic [1:0] sent_i,
+
     // AXI write response
     input  logic              axi_bvalid_i,
     output logic              axi_bready_o,
@@ -35,11 +39,12 @@ module bsp_cpl_retire
   logic resp_ready, resp_valid, resp_pop;
   resp_entry_t resp_head;
   logic start_valid, start_dropped, start_ready;
+  logic sent_valid, sent_ready, sent_pop, need_sent, head_valid, cut;
+  logic [1:0] sent;
 
   logic [1:0] b_count_q;
   logic b_err_q;
   logic b_take, b_error;
-  logic [1:0] bursts;
   logic done_valid_q, fault_valid_q;
   req_done_t done_q;
   func_t done_func_q;
@@ -79,16 +84,41 @@ module bsp_cpl_retire
       .count_o    ()
   );
 
-  // Retire requests on their last response. The purge has already retired a dropped job.
-  assign bursts = start_dropped ? 2'd0 : resp_head.bursts;
-  assign axi_bready_o = resp_valid && start_valid && (bursts != '0);
+  // Record the bursts each write address sent, in job order
+  bsp_fifo #(
+      .Width(2),
+      .Depth(RespDepth)
+  ) u_sent (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (sent_valid_i),
+      .in_ready_o (sent_ready),
+      .in_data_i  (sent_i),
+      .out_valid_o(sent_valid),
+      .out_ready_i(sent_pop),
+      .out_data_o (sent),
+      .count_o    ()
+  );
+
+  // Retire requests on their last response. The purge has already retired a dropped job. Take
+  // responses before the count of bursts sent is known, because the subordinate may hold the
+  // second address until the first response is taken.
+  assign head_valid = resp_valid && start_valid;
+  assign need_sent = (resp_head.bursts != '0);
+  assign cut = need_sent && (sent != resp_head.bursts);
+  assign axi_bready_o = head_valid && need_sent && !start_dropped
+                        && !(sent_valid && b_count_q == sent);
   assign b_take = axi_bvalid_i && axi_bready_o;
   assign b_error = b_err_q || (b_take && axi_bresp_i[1]);
-  assign resp_pop = resp_valid && start_valid
-                    && ((bursts == '0) || (b_take && (b_count_q + 1'b1 == bursts)));
+  assign resp_pop = head_valid
+                    && (!need_sent || (sent_valid && b_count_q + 2'(b_take) == sent));
+  assign sent_pop = resp_pop && need_sent;
 
+  // End a job whose bursts teardown stopped as a dropped read
   always_comb begin
-    if (bursts != '0 && b_error) done_status = ST_AXI_ERR;
+    if (b_error) done_status = ST_AXI_ERR;
+    else if (cut && resp_head.status == ST_OK) done_status = ST_GATE_DROP;
     else done_status = resp_head.status;
   end
 
@@ -137,6 +167,11 @@ module bsp_cpl_retire
 `ifndef SYNTHESIS
   `BSP_ASSERT(RespNoOverflow, resp_push_i |-> resp_ready)
   `BSP_ASSERT(StartNoOverflow, start_i |-> start_ready)
+  `BSP_ASSERT(SentNoOverflow, sent_valid_i |-> sent_ready)
+  `BSP_ASSERT(SentNoMore, head_valid && need_sent && sent_valid |-> sent <= resp_head.bursts)
+  `BSP_ASSERT(SentNoneDropped, head_valid && start_dropped && need_sent && sent_valid |->
+              sent == '0)
+  `BSP_ASSERT(BCountInJob, head_valid |-> b_count_q <= resp_head.bursts)
   `BSP_ASSERT(BOnlyExpected, axi_bvalid_i |-> resp_valid)
   `BSP_ASSERT_KNOWN(BReadyKnown, axi_bready_o)
   `BSP_ASSERT_KNOWN(DoneValidKnown, done_valid_o)

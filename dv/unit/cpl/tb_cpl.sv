@@ -135,6 +135,7 @@ module tb_cpl;
   int rc_gap_pct = 6;
   int split_any_pct = 30;
   int aw_ready_pct = 100;
+  int aw_grants = -1;
   int w_ready_pct = 100;
   int b_delay_max = 0;
   longint axi_error_lo = -1;
@@ -161,6 +162,7 @@ module tb_cpl;
   int lines_released[NumFunc];
   int tags_released[NumFunc];
   longint dev_next = 64'h1000;
+  int aw_presented[NumFunc];
   int next_slot = 0;
   int w_beats = 0;
   int fetch_seen[int][$];
@@ -444,6 +446,26 @@ module tb_cpl;
     issue_lock = 1'b0;
   endtask
 
+  // Fetch read with the host answer planned at once
+  task automatic fetch_read(int id, longint host, int len);
+    int tag;
+    req_t r;
+    r = '{
+        tclass: TC_FETCH,
+        func: fn(id),
+        qnum: id % 16,
+        owner: id,
+        host: host,
+        dev_off: 0,
+        len: len,
+        epoch: 0,
+        outcome: ST_OK
+    };
+    issue(TC_FETCH, r.func, r.qnum, id, host, 0, len, 0, tag);
+    reqs[tag] = r;
+    plan_completions(tag, r, SEND_NORMAL);
+  endtask
+
   // Data read with the host answer planned at once
   task automatic data_read(int func, longint host, int len, longint dev_off, send_e how,
                            status_e outcome);
@@ -509,14 +531,27 @@ module tb_cpl;
     forever begin
       @(posedge clk_i);
       if (axi_awvalid_o && axi_awready_i) begin
+        if (aw_grants > 0) aw_grants--;
         if (axi_awsize_o != 3'd6 || axi_awburst_o != 2'b01) error("AW size or burst");
         if ((axi_awaddr_o & 48'h3f) != 0) error("AW not beat aligned");
         if ((axi_awaddr_o & 48'hfff) + 64 * (axi_awlen_o + 1) > 4096) error("AW crosses 4 KiB");
         aw_queue.push_back('{addr: longint'(axi_awaddr_o), len: int'(axi_awlen_o)});
       end
       #0.1;
-      axi_awready_i = !flush && ($urandom_range(99) < aw_ready_pct);
+      axi_awready_i = !flush && aw_grants != 0 && ($urandom_range(99) < aw_ready_pct);
     end
+  end
+
+  // Count write addresses as they are first presented, per function
+  function automatic int aw_func(dev_addr_t addr);
+    return int'(longint'(addr) / 64'h10_0000_0000) - 1;
+  endfunction
+
+  logic aw_open_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && axi_awvalid_o && !aw_open_q) aw_presented[aw_func(axi_awaddr_o)]++;
+    aw_open_q <= rst_ni && axi_awvalid_o && !axi_awready_i;
   end
 
   initial begin
@@ -830,26 +865,10 @@ module tb_cpl;
       end
       begin
         for (int id = 0; id < FetchIds; id++) begin
-          req_t r;
           int count;
-          longint host;
           count = $urandom_range(1, 8);
-          host = (longint'($urandom()) << 12) + 256 * $urandom_range(15) +
-              32 * $urandom_range(8 - count);
-          r = '{
-              tclass: TC_FETCH,
-              func: fn(id),
-              qnum: id % 16,
-              owner: id,
-              host: host,
-              dev_off: 0,
-              len: 32 * count,
-              epoch: 0,
-              outcome: ST_OK
-          };
-          issue(TC_FETCH, r.func, r.qnum, id, host, 0, r.len, 0, tag);
-          reqs[tag] = r;
-          plan_completions(tag, r, SEND_NORMAL);
+          fetch_read(id, (longint'($urandom()) << 12) + 256 * $urandom_range(15) +
+                     32 * $urandom_range(8 - count), 32 * count);
         end
       end
       begin
@@ -886,23 +905,7 @@ module tb_cpl;
       fork
         begin
           for (int id = 0; id < split; id++) begin
-            req_t r;
-            longint host;
-            host = (longint'($urandom()) << 12) + 256 * $urandom_range(15);
-            r = '{
-                tclass: TC_FETCH,
-                func: fn(id),
-                qnum: id % 16,
-                owner: id,
-                host: host,
-                dev_off: 0,
-                len: 256,
-                epoch: 0,
-                outcome: ST_OK
-            };
-            issue(TC_FETCH, r.func, r.qnum, id, host, 0, r.len, 0, tag);
-            reqs[tag] = r;
-            plan_completions(tag, r, SEND_NORMAL);
+            fetch_read(id, (longint'($urandom()) << 12) + 256 * $urandom_range(15), 256);
           end
         end
         begin
@@ -1484,6 +1487,100 @@ module tb_cpl;
       b_delay_max  = 0;
     end
     check("cpl_teardown_random", func_busy_o == '0);
+
+    // A read that fails on the host writes nothing, even where the device would fail the write
+    $display("Test: failed reads over an AXI error");
+    base_faults = fault_count;
+    begin
+      int victim, presented;
+      victim = fn(28);
+      presented = aw_presented[victim];
+      axi_error_lo = longint'(aperture_i[victim].base) + 64'h20_0000;
+      axi_error_hi = axi_error_lo + 64'h1000;
+      data_read(victim, 64'h3200_0000, 256, 64'h20_0040, SEND_CA, ST_CPL_CA);
+      data_read(victim, 64'h3200_1000, 512, 64'h20_0200, SEND_POISON_LAST, ST_POISON);
+      data_read(victim, 64'h3200_2000, 128, 64'h20_0600, SEND_NORMAL, ST_AXI_ERR);
+      wait_idle(10000);
+      axi_error_lo = -1;
+      axi_error_hi = -1;
+      if (aw_presented[victim] - presented != 1) begin
+        error($sformatf("%0d write addresses for one good read", aw_presented[victim] - presented));
+      end
+      if (faults(FK_AXI_WR) - base_faults[FK_AXI_WR] != 1) error("AXI faults");
+      if (faults(FK_CPL_CA) - base_faults[FK_CPL_CA] != 1) error("CA faults");
+      if (faults(FK_CPL_POISON) - base_faults[FK_CPL_POISON] != 1) error("poison faults");
+    end
+    check("cpl_failed_read_no_axi_write", 1'b1);
+
+    // Teardown stops a job's second burst after its first was taken
+    $display("Test: teardown between two bursts");
+    begin
+      int victim, presented;
+      longint dev_off, host, first_lo;
+      victim = fn(27);
+      dev_off = ((dev_next + 64'h1fff) & ~64'hfff) - 64;
+      dev_next = dev_off + 1024;
+      host = 64'h3300_0000;
+      first_lo = longint'(aperture_i[victim].base) + dev_off;
+      for (int j = 0; j < 64; j++) allowed[first_lo+j] = host_byte(host + j);
+      aw_grants = 0;
+      data_read(victim, host, 512, dev_off, SEND_NORMAL, ST_GATE_DROP);
+      while (!(axi_awvalid_o && aw_func(axi_awaddr_o) == victim)) @(posedge clk_i);
+      #0.1;
+      aw_grants = 1;
+      do @(posedge clk_i); while (!(axi_awvalid_o && axi_awready_i));
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      presented = aw_presented[victim];
+      repeat (20) @(posedge clk_i);
+      #0.1;
+      aw_grants = -1;
+      wait_idle(5000);
+      func_teardown_i[victim] = 1'b0;
+      if (aw_presented[victim] != presented) error("second burst sent during teardown");
+      for (int j = 0; j < 64; j++) begin
+        if (!written.exists(first_lo + j)) begin
+          error("first burst not written");
+          break;
+        end
+      end
+      for (int j = 0; j < 64; j++) begin
+        allowed.delete(first_lo + j);
+        written.delete(first_lo + j);
+      end
+      if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
+    end
+    check("cpl_teardown_second_burst", func_busy_o == '0);
+
+    // Teardown stops a started job whose address waits behind another function's
+    $display("Test: teardown with the address not yet presented");
+    begin
+      int victim, other, presented;
+      victim = fn(26);
+      other = fn(25);
+      aw_ready_pct = 0;
+      w_ready_pct = 0;
+      data_read(other, 64'h3400_0000, 64, (dev_next + 63) & ~64'h3f, SEND_NORMAL, ST_OK);
+      dev_next += 1024;
+      while (!(axi_awvalid_o && aw_func(axi_awaddr_o) == other)) @(posedge clk_i);
+      data_read(victim, 64'h3400_1000, 512, dev_next, SEND_NORMAL, ST_GATE_DROP);
+      dev_next += 1024;
+      wait_sent();
+      if (dut.u_drain.u_move.u_aw.count_o != 2 || !dut.u_drain.u_move.aw_drop_valid)
+        error("job of the function not started behind the other address");
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      presented = aw_presented[victim];
+      repeat (20) @(posedge clk_i);
+      #0.1;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      wait_idle(5000);
+      func_teardown_i[victim] = 1'b0;
+      if (aw_presented[victim] != presented) error("address sent during teardown");
+      if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
+    end
+    check("cpl_teardown_address_waiting", func_busy_o == '0);
 
     // A table read is counted against no function
     $display("Test: table read holds no function");
