@@ -81,6 +81,7 @@ module bsp_wr
     job_t job;
     logic failed;
     logic dropped;
+    logic cut;
     logic [BeatCountW-1:0] in_beats;
     logic [BeatCountW-1:0] first_beats;
     logic [5:0] shift;
@@ -185,8 +186,6 @@ module bsp_wr
   logic [BeatCountW-1:0] in_beats;
   logic [BeatCountW-1:0] first_beats;
   logic delta_neg;
-  logic chk_drop;
-  read_job_t chk_out;
 
   assign sum_ready = !sum_valid_q || chk_ready;
   assign in_beats = BeatCountW'((11'(sum_axi_addr_q[5:0]) + 11'(sum_job_q.len) + 11'd63) >> 6);
@@ -207,6 +206,7 @@ module bsp_wr
       chk_job_q.job <= sum_job_q;
       chk_job_q.failed <= (sum_end_q > (DevAddrW + 1)'(sum_size_q));
       chk_job_q.dropped <= 1'b0;
+      chk_job_q.cut <= 1'b0;
       chk_job_q.in_beats <= in_beats;
       chk_job_q.first_beats <= first_beats;
       chk_job_q.shift <= sum_axi_addr_q[5:0] - sum_job_q.host_addr[5:0];
@@ -218,50 +218,70 @@ module bsp_wr
   end
 
   // Address issue, up to two bursts split at device 4 KiB
+  logic ar_busy_q;
+  read_job_t ar_job_q;
+  logic ar_split_q;
   logic ar_second_q;
   logic [7:0] ar_second_len_q;
-  logic ar_busy_q;
+  logic ar_shown_q;
   logic rd_fifo_ready;
   logic chk_take;
+  logic ar_live, ar_cut, ar_fire, ar_last, ar_done;
+  read_job_t ar_out;
 
-  assign chk_take  = chk_valid_q && rd_fifo_ready && (chk_job_q.failed || !ar_busy_q);
+  assign chk_take  = chk_valid_q && rd_fifo_ready && !ar_busy_q;
   assign chk_ready = !chk_valid_q || chk_take;
 
-  // Start no read for a function in teardown. Its request leaves without data or header.
-  assign chk_drop  = func_teardown_i[chk_job_q.job.func];
+  // Present no burst of a function in teardown. A burst once presented stays until taken, as AXI
+  // requires, so the check is made only before its first cycle.
+  assign ar_live = ar_busy_q && !ar_job_q.failed;
+  assign ar_cut = ar_live && !ar_shown_q && func_teardown_i[ar_job_q.job.func];
+  assign axi_arvalid_o = ar_live && !ar_cut;
+  assign ar_fire = axi_arvalid_o && axi_arready_i;
+  assign ar_last = !ar_split_q || ar_second_q;
+  assign ar_done = ar_busy_q && (ar_job_q.failed || ar_cut || (ar_fire && ar_last));
 
+  // Drop a request cut before its first burst, and read only the first burst of one cut between
+  // its two bursts
   always_comb begin
-    chk_out = chk_job_q;
-    chk_out.dropped = chk_drop && !chk_job_q.failed;
+    ar_out = ar_job_q;
+    if (ar_cut && !ar_second_q) ar_out.dropped = 1'b1;
+    if (ar_cut && ar_second_q) begin
+      ar_out.cut = 1'b1;
+      ar_out.in_beats = ar_job_q.first_beats;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_busy_q <= 1'b0;
+      ar_split_q <= 1'b0;
       ar_second_q <= 1'b0;
       ar_second_len_q <= '0;
-      axi_arvalid_o <= 1'b0;
+      ar_shown_q <= 1'b0;
       axi_araddr_o <= '0;
       axi_arlen_o <= '0;
     end else begin
-      if (chk_take && !chk_job_q.failed && !chk_drop) begin
+      ar_shown_q <= axi_arvalid_o && !axi_arready_i;
+      if (chk_take) begin
         ar_busy_q <= 1'b1;
-        ar_second_q <= (chk_first_beats_q != chk_job_q.in_beats);
+        ar_split_q <= (chk_first_beats_q != chk_job_q.in_beats);
+        ar_second_q <= 1'b0;
         ar_second_len_q <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
-        axi_arvalid_o <= 1'b1;
         axi_araddr_o <= {chk_axi_addr_q, 6'b0};
         axi_arlen_o <= 8'(chk_first_beats_q - 1'b1);
-      end else if (axi_arvalid_o && axi_arready_i) begin
-        if (ar_second_q) begin
-          ar_second_q  <= 1'b0;
-          axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
-          axi_arlen_o  <= ar_second_len_q;
-        end else begin
-          ar_busy_q <= 1'b0;
-          axi_arvalid_o <= 1'b0;
-        end
+      end else if (ar_done) begin
+        ar_busy_q <= 1'b0;
+      end else if (ar_fire) begin
+        ar_second_q  <= 1'b1;
+        axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
+        axi_arlen_o  <= ar_second_len_q;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_take) ar_job_q <= chk_job_q;
   end
 
   assign axi_arid_o = '0;
@@ -279,9 +299,9 @@ module bsp_wr
       .clk_i,
       .rst_ni,
       .clear_i    (1'b0),
-      .in_valid_i (chk_take),
+      .in_valid_i (ar_done),
       .in_ready_o (rd_fifo_ready),
-      .in_data_i  (chk_out),
+      .in_data_i  (ar_out),
       .out_valid_o(rd_valid),
       .out_ready_i(rd_pop),
       .out_data_o (rd_job),
@@ -325,7 +345,7 @@ module bsp_wr
   assign rd_pop = rd_done;
   always_comb begin
     if (rd_job.failed) rd_status = ST_APERTURE;
-    else if (rd_job.dropped) rd_status = ST_GATE_DROP;
+    else if (rd_job.dropped || rd_job.cut) rd_status = ST_GATE_DROP;
     else if (rd_err_now) rd_status = ST_AXI_ERR;
     else rd_status = ST_OK;
   end
@@ -618,7 +638,10 @@ module bsp_wr
       beat_in |-> (axi_rlast_i == ((in_count_q + 1'b1 == rd_job.in_beats) || (in_count_q + 1'b1 == rd_job.first_beats))))
   `BSP_ASSERT(NoRidOther, axi_rvalid_i |-> (axi_rid_i == '0))
   `BSP_ASSERT(SkidNoOverflow, read_pending_q |-> out_ready)
-  `BSP_ASSERT(NoReadInTeardown, chk_take && chk_drop && !chk_job_q.failed |=> !axi_arvalid_o)
+  `BSP_ASSERT(NoReadInTeardown,
+              axi_arvalid_o && !ar_shown_q |-> !func_teardown_i[ar_job_q.job.func])
+  `BSP_ASSERT(ArShownHeld, ar_shown_q |-> axi_arvalid_o)
+  `BSP_ASSERT(ArDoneHasRoom, ar_done |-> rd_fifo_ready)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
   `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
 
