@@ -421,12 +421,12 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 0:31 min
      - ``cq_i`` (port) to a register
    * - bsp_msix
-     - 86,296
+     - 92,318
      - 24
-     - -438
-     - 968
-     - 10:25 min
-     - ``reg_req_i`` (port) to ``u_table/read_valid_q``
+     - -96
+     - 45
+     - 18:48 min
+     - ``event_i`` (port) to a message slot of ``u_msg``
    * - bsp_sched_quota
      - 39,984
      - 0
@@ -453,7 +453,7 @@ In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_look
 
 The bsp_msix, bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a machine loaded with about 18 jobs on 8 cores, so their Yosys times are longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
 
-The failing endpoints of bsp_msix fall into two groups. The table paths start at the register request port (-438 ps to ``u_table/read_valid_q``, -233 ps to ``reg_rsp_o``). bsp_regs drives that request from a flop, so the 600 ps input budget of the unit run overstates them, and the full-size run decides whether they fail. The internal paths start at the scan function of bsp_msix_event. They read the function's queued event, its vector mask and the room of bsp_msix_msg, choose an allocation and end in ``pending_q`` (-107 ps, 716 endpoints) or in the message slots (-97 ps, 209 endpoints), 45 levels deep. They are not pipelined yet. The intended change looks up the next scan function's queue head, pending bits and masks a cycle ahead and forwards the updates of that cycle.
+Every failing endpoint of bsp_msix is now a message slot reached from the event port, 34 levels deep. The event goes through the function's slot count and the direct send into the free slot. The path had +22 ps and -49 ps in two runs before the last small changes to bsp_msix_msg, so it sits at the edge. bsp_queue_retire drives the event from the head of a four-entry FIFO, so the 600 ps input budget of the unit run overstates it, and the full-size run decides whether it fails. If it does, the event can be registered at the input of bsp_msix, at the cost of one cycle per message.
 
 The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run.
 
@@ -467,6 +467,12 @@ The following paths were pipelined or shortened in the RTL after a unit run show
    * - bsp_xlat_assoc fill, from the fill key to the entry RAM write
      - +36 ps, 40 levels, worst of bsp_xlat
      - The own-entry count is taken while the fill is classified and corrected for the one write in between, and the cap is read then. The path is no longer among the 4,000 worst of bsp_xlat.
+   * - bsp_msix_table register reads, from the register request to ``u_table/read_valid_q`` and ``reg_rsp_o``
+     - -438 ps and -233 ps, worst of bsp_msix
+     - A table read registers its entry before the RAM read and its data before the ack, so it is acked three cycles after the request. Reads of the PBA and the PF vector register are acked one cycle later from a register, and bsp_msix_msg offers its table reads from a register. The paths are gone from the bsp_msix run.
+   * - bsp_msix_event scan, from the scan function to ``pending_q`` and the message slots
+     - -107 ps (716 endpoints) and -97 ps (209 endpoints), 45 levels
+     - The scan function's queued event, PF events and pending bits are looked up into a registered candidate. The next cycle checks the candidate against the masks, pending bits, queue and room of that cycle, and skips a candidate whose function acted in the cycle it was looked up. The paths are gone from the bsp_msix run.
    * - bsp_msix_msg hold, from the function mask to the held message's vector
      - -85 ps port to port, 11 failing endpoints, worst of bsp_msix_msg alone
      - The held message is registered before it sets its pending bit, and a scrub of its function in that cycle drops it. The path is gone from the bsp_msix run.
@@ -482,4 +488,4 @@ The constraints carry one exception, the false path from ``rst_ni``. Its reason 
 Not run
 -------
 
-The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched and bsp_cpl as whole units after their current restructuring, a full-size ``make synth-stat`` after the restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The per-unit table of ``make synth-stat`` predates the restructuring. The failing paths of bsp_msix_event are not pipelined yet.
+The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched and bsp_cpl as whole units after their current restructuring, a full-size ``make synth-stat`` after the restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The per-unit table of ``make synth-stat`` predates the restructuring.

@@ -72,76 +72,143 @@ module bsp_msix_event
   assign event_push = event_take_o && msix_en_i[event_i.func] && !event_masked_i && !event_direct_o;
 
   // Scan
+  typedef enum logic [1:0] {
+    CAND_QUEUE,
+    CAND_INV,
+    CAND_FAULT,
+    CAND_PENDING
+  } cand_kind_e;
+
   func_t scan_q;
-  logic scan_queued;
-  vector_t scan_head;
-  logic head_masked;
   logic [PfCountW-1:0] inv_count_q;
   logic [PfCountW-1:0] fault_count_q;
-  logic pf_inv_ready;
-  logic pf_fault_ready;
-  vec_mask_t scan_pending;
-  vector_t pending_vector;
+  func_mask_t has_work;
+  func_mask_t work_q;
+  func_t next_scan;
+  logic scan_advance;
+
+  logic look_queued;
+  vector_t look_head;
+  logic look_inv;
+  logic look_fault;
+  vec_mask_t look_pending;
+  vector_t look_pending_vector;
+  logic look_work;
+  cand_kind_e look_kind;
+  vector_t look_vector;
+
+  logic cand_valid_q;
+  cand_kind_e cand_kind_q;
+  func_t cand_func_q;
+  vector_t cand_vector_q;
+  logic acted_q;
+  func_t acted_func_q;
+
+  logic cand_live;
+  logic head_masked;
   logic room;
   logic scan_pop;
   logic alloc_inv;
   logic alloc_fault;
   logic alloc_pending;
   vector_t scan_vector;
-  logic scan_advance;
-  func_mask_t has_work;
-  func_mask_t work_q;
-  func_t next_scan;
 
-  // Look at one function a cycle: queued events, PF events, then pending bits
+  // Look at the scan function: queued events, PF events, then pending bits
   always_comb begin
-    scan_queued = (queue_count_q[scan_q] != '0);
-    scan_head = queue_q[scan_q][queue_head_q[scan_q]];
-    head_masked = func_masked_i[scan_q] || vector_mask_i[{scan_q, scan_head}];
-    pf_inv_ready = (scan_q == '0) && (inv_count_q != '0) && deliver_i[0] && !inv_masked_i;
-    pf_fault_ready = (scan_q == '0) && (fault_count_q != '0) && deliver_i[0] && !fault_masked_i;
+    look_queued = msix_en_i[scan_q] && (queue_count_q[scan_q] != '0);
+    look_head = queue_q[scan_q][queue_head_q[scan_q]];
+    look_inv = (scan_q == '0) && (inv_count_q != '0) && deliver_i[0] && !inv_masked_i;
+    look_fault = (scan_q == '0) && (fault_count_q != '0) && deliver_i[0] && !fault_masked_i;
 
-    scan_pending = pending_i[scan_q] & {MsixVectors{deliver_i[scan_q]}};
+    look_pending = pending_i[scan_q] & {MsixVectors{deliver_i[scan_q]}};
     for (int v = 0; v < MsixVectors; v++) begin
-      if (vector_mask_i[{scan_q, MsixVecW'(v)}]) scan_pending[v] = 1'b0;
+      if (vector_mask_i[{scan_q, MsixVecW'(v)}]) look_pending[v] = 1'b0;
     end
-    pending_vector = '0;
+    look_pending_vector = '0;
     for (int v = MsixVectors - 1; v >= 0; v--) begin
-      if (scan_pending[v]) pending_vector = MsixVecW'(v);
+      if (look_pending[v]) look_pending_vector = MsixVecW'(v);
     end
 
-    room = !event_direct_o && slot_free_i && scan_func_room_i;
+    look_work = look_queued || look_inv || look_fault || (look_pending != '0);
+    look_kind = CAND_PENDING;
+    look_vector = look_pending_vector;
+    if (look_queued) begin
+      look_kind   = CAND_QUEUE;
+      look_vector = look_head;
+    end else if (look_inv) begin
+      look_kind = CAND_INV;
+    end else if (look_fault) begin
+      look_kind = CAND_FAULT;
+    end
+  end
+
+  // Register the candidate of the scan function
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q  <= 1'b0;
+      cand_kind_q   <= CAND_QUEUE;
+      cand_func_q   <= '0;
+      cand_vector_q <= '0;
+      acted_q       <= 1'b0;
+      acted_func_q  <= '0;
+    end else begin
+      cand_valid_q  <= look_work;
+      cand_kind_q   <= look_kind;
+      cand_func_q   <= scan_q;
+      cand_vector_q <= look_vector;
+      acted_q       <= scan_pop || alloc_inv || alloc_fault || alloc_pending;
+      acted_func_q  <= cand_func_q;
+    end
+  end
+
+  // Check the candidate against the state of this cycle. A candidate looked up in the cycle
+  // its function last acted predates that step, so it waits for the next look.
+  assign cand_live = cand_valid_q && !(acted_q && acted_func_q == cand_func_q);
+  assign head_masked = func_masked_i[cand_func_q] || vector_mask_i[{cand_func_q, cand_vector_q}];
+  assign room = !event_direct_o && slot_free_i && scan_func_room_i;
+
+  always_comb begin
     scan_pop = 1'b0;
     alloc_inv = 1'b0;
     alloc_fault = 1'b0;
     alloc_pending = 1'b0;
-    scan_vector = pending_vector;
-    if (scan_queued && msix_en_i[scan_q]) begin
-      scan_vector = scan_head;
-      scan_pop = head_masked || room;
-    end else if (pf_inv_ready) begin
-      scan_vector = inv_vector_i;
-      alloc_inv   = room;
-    end else if (pf_fault_ready) begin
-      scan_vector = fault_vector_i;
-      alloc_fault = room;
-    end else begin
-      alloc_pending = room && (scan_pending != '0);
-    end
-    scan_alloc_o = (scan_pop && !head_masked) || alloc_inv || alloc_fault || alloc_pending;
-
-    scan_advance = !scan_func_room_i
-                   || !((scan_queued && msix_en_i[scan_q]) || pf_inv_ready || pf_fault_ready
-                        || (scan_pending != '0));
+    scan_vector = cand_vector_q;
+    unique case (cand_kind_q)
+      CAND_QUEUE: begin
+        scan_pop = cand_live && msix_en_i[cand_func_q] && (queue_count_q[cand_func_q] != '0)
+                   && (head_masked || room);
+      end
+      CAND_INV: begin
+        scan_vector = inv_vector_i;
+        alloc_inv = cand_live && (cand_func_q == '0) && (inv_count_q != '0) && deliver_i[0]
+                    && !inv_masked_i && room;
+      end
+      CAND_FAULT: begin
+        scan_vector = fault_vector_i;
+        alloc_fault = cand_live && (cand_func_q == '0) && (fault_count_q != '0) && deliver_i[0]
+                      && !fault_masked_i && room;
+      end
+      default: begin
+        alloc_pending = cand_live && deliver_i[cand_func_q]
+                        && pending_i[cand_func_q][cand_vector_q]
+                        && !vector_mask_i[{cand_func_q, cand_vector_q}] && room;
+      end
+    endcase
   end
 
-  assign scan_func_o = scan_q;
+  assign scan_alloc_o = (scan_pop && !head_masked) || alloc_inv || alloc_fault || alloc_pending;
+
+  // Move on when the function has no work or no room for a message
+  assign scan_advance = !look_work
+                        || (cand_valid_q && cand_func_q == scan_q && !scan_func_room_i);
+
+  assign scan_func_o = cand_func_q;
   assign scan_vector_o = scan_vector;
   assign scan_pop_o = scan_pop;
   assign head_masked_o = head_masked;
-  assign scan_head_o = scan_head;
+  assign scan_head_o = cand_vector_q;
   assign alloc_pending_o = alloc_pending;
-  assign pending_vector_o = pending_vector;
+  assign pending_vector_o = cand_vector_q;
 
   // Note every function with work, so the scan jumps to the next one
   always_comb begin
@@ -220,10 +287,10 @@ module bsp_msix_event
           queue_head_q[f]  <= '0;
           queue_count_q[f] <= '0;
         end else begin
-          if (scan_pop && scan_q == func_t'(f)) queue_head_q[f] <= queue_head_q[f] + 1'b1;
+          if (scan_pop && cand_func_q == func_t'(f)) queue_head_q[f] <= queue_head_q[f] + 1'b1;
           queue_count_q[f] <= queue_count_q[f]
                               + EventCountW'(event_push && event_i.func == func_t'(f))
-                              - EventCountW'(scan_pop && scan_q == func_t'(f));
+                              - EventCountW'(scan_pop && cand_func_q == func_t'(f));
         end
       end
     end
@@ -240,11 +307,12 @@ module bsp_msix_event
     end
   end
 
-  assign pending_masked = vector_mask_i[{scan_q, pending_vector}];
+  assign pending_masked = vector_mask_i[{cand_func_q, cand_vector_q}];
 
   `BSP_ASSERT(MsixQueueBound, !queue_over)
-  `BSP_ASSERT(MsixPendingDeliverable, alloc_pending |-> deliver_i[scan_q] && !pending_masked)
-  `BSP_ASSERT(MsixPendingWasSet, alloc_pending |-> pending_i[scan_q][pending_vector])
+  `BSP_ASSERT(MsixPopHead, scan_pop |-> cand_vector_q == queue_q[cand_func_q][queue_head_q[cand_func_q]])
+  `BSP_ASSERT(MsixPendingDeliverable, alloc_pending |-> deliver_i[cand_func_q] && !pending_masked)
+  `BSP_ASSERT(MsixPendingWasSet, alloc_pending |-> pending_i[cand_func_q][cand_vector_q])
   `BSP_COVER(MsixCoverUnmaskSend, alloc_pending)
   `BSP_COVER(MsixCoverQueued, event_push)
   `BSP_COVER(MsixCoverHeadMasked, scan_pop && head_masked)

@@ -73,9 +73,10 @@ module bsp_msix_msg
 
   typedef logic [MsixVecW-1:0] vector_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MS_FREE,
     MS_FILL,
+    MS_FOUT,
     MS_READ,
     MS_XLAT,
     MS_XOUT,
@@ -143,22 +144,42 @@ module bsp_msix_msg
   assign event_func_room_o = event_func_count < MsgCountW'(MsgPerFunc);
   assign scan_func_room_o = scan_func_count < MsgCountW'(MsgPerFunc);
 
-  // Table reads for new messages
-  logic [NumMsg-1:0] fill_wait;
-  logic [  MsgW-1:0] fill_index;
-  logic              fill_start;
+  // Table reads for new messages, offered from a register
+  logic [        NumMsg-1:0] fill_wait;
+  logic [          MsgW-1:0] fill_index;
+  logic                      fill_load;
+  logic                      fill_start;
+  logic                      fill_valid_q;
+  logic [          MsgW-1:0] fill_slot_q;
+  logic [FuncW+MsixVecW-1:0] fill_entry_q;
 
   always_comb begin
     fill_index = '0;
     for (int m = NumMsg - 1; m >= 0; m--) begin
-      fill_wait[m] = (msg_q[m].state == MS_FILL);
+      fill_wait[m] = (msg_q[m].state == MS_FILL) && !slot_teardown[m];
       if (fill_wait[m]) fill_index = MsgW'(m);
     end
   end
 
-  assign fill_valid_o = |fill_wait;
-  assign fill_entry_o = {msg_q[fill_index].func, msg_q[fill_index].vector};
-  assign fill_start   = fill_valid_o && fill_ready_i;
+  assign fill_start = fill_valid_q && fill_ready_i;
+  assign fill_load  = (|fill_wait) && (!fill_valid_q || fill_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+      fill_slot_q  <= '0;
+      fill_entry_q <= '0;
+    end else if (fill_load) begin
+      fill_valid_q <= 1'b1;
+      fill_slot_q  <= fill_index;
+      fill_entry_q <= {msg_q[fill_index].func, msg_q[fill_index].vector};
+    end else if (fill_start) begin
+      fill_valid_q <= 1'b0;
+    end
+  end
+
+  assign fill_valid_o = fill_valid_q;
+  assign fill_entry_o = fill_entry_q;
 
   // Translation requests
   logic       [NumMsg-1:0] xlat_wait;
@@ -179,7 +200,7 @@ module bsp_msix_msg
   always_comb begin
     xlat_index = '0;
     for (int m = NumMsg - 1; m >= 0; m--) begin
-      xlat_wait[m] = (msg_q[m].state == MS_XLAT) && !slot_teardown[m];
+      xlat_wait[m] = (msg_q[m].state == MS_XLAT) && !slot_teardown[m] && !msg_q[m].cancel;
       if (xlat_wait[m]) xlat_index = MsgW'(m);
     end
   end
@@ -334,15 +355,21 @@ module bsp_msix_msg
         unique case (msg_q[m].state)
           MS_FILL: begin
             if (slot_teardown[m]) msg_q[m].state <= MS_FREE;
-            else if (fill_start && fill_index == MsgW'(m)) msg_q[m].state <= MS_READ;
+            else if (fill_load && fill_index == MsgW'(m)) msg_q[m].state <= MS_FOUT;
+          end
+          // Let a slot in teardown finish its table read, then free it in MS_XLAT
+          MS_FOUT: begin
+            if (slot_teardown[m]) msg_q[m].cancel <= 1'b1;
+            if (fill_start && fill_slot_q == MsgW'(m)) msg_q[m].state <= MS_READ;
           end
           MS_READ: begin
+            if (slot_teardown[m]) msg_q[m].cancel <= 1'b1;
             msg_q[m].state <= MS_XLAT;
             msg_q[m].addr  <= fill_addr_i;
             msg_q[m].data  <= fill_data_i;
           end
           MS_XLAT: begin
-            if (slot_teardown[m]) msg_q[m].state <= MS_FREE;
+            if (slot_teardown[m] || msg_q[m].cancel) msg_q[m].state <= MS_FREE;
             else if (xlat_load && xlat_index == MsgW'(m)) msg_q[m].state <= MS_XOUT;
           end
           MS_XOUT: begin
@@ -471,6 +498,7 @@ module bsp_msix_msg
   `BSP_ASSERT(MsixDropWithReady, msi_drop_i |-> msi_hdr_valid_o && msi_hdr_ready_i)
   `BSP_ASSERT(MsixBeatRoom, beat_push |-> beat_in_ready)
   `BSP_ASSERT(MsixRspExpected, xlat_rsp_valid_i |-> msg_q[rsp_slot].state == MS_XWAIT)
+  `BSP_ASSERT(MsixFillOffered, fill_valid_q |-> msg_q[fill_slot_q].state == MS_FOUT)
   `BSP_ASSERT(MsixOneAlloc, !(event_direct_i && scan_alloc_i))
   `BSP_ASSERT(MsixAllocFree, (event_direct_i || scan_alloc_i) |-> slot_free[free_index])
   `BSP_ASSERT(

@@ -102,16 +102,25 @@ module bsp_msix_table
 
   // Register decode
 
-  logic         table_sel;
-  logic         pba_sel;
-  logic         pf_vector_sel;
-  logic         high_qword;
-  entry_t       reg_entry;
-  logic         reg_read_q;
-  logic         reg_read_start;
-  logic         table_write;
-  logic   [1:0] full_dword;
-  logic         unused_addr_bits;
+  logic                table_sel;
+  logic                pba_sel;
+  logic                pf_vector_sel;
+  logic                high_qword;
+  entry_t              reg_entry;
+  logic                reg_read_start;
+  logic                reg_read_busy;
+  logic                reg_issue_q;
+  logic                reg_data_q;
+  logic                reg_done_q;
+  entry_t              reg_entry_q;
+  logic                reg_high_q;
+  logic         [63:0] reg_rdata_q;
+  logic                other_read_start;
+  logic                other_done_q;
+  reg_rsp_t            other_rsp_q;
+  logic                table_write;
+  logic         [ 1:0] full_dword;
+  logic                unused_addr_bits;
 
   assign table_sel = !reg_req_i.mgmt && (reg_req_i.addr >= FnMsixTable)
                      && (reg_req_i.addr < TableEnd);
@@ -121,37 +130,75 @@ module bsp_msix_table
   assign reg_entry = {reg_req_i.func, reg_req_i.addr[7:4]};
   assign full_dword = {&reg_req_i.wstrb[7:4], &reg_req_i.wstrb[3:0]};
   assign table_write = reg_valid_i && table_sel && reg_req_i.write;
-  assign reg_read_start = reg_valid_i && table_sel && !reg_req_i.write && !reg_read_q;
+  assign reg_read_busy = reg_issue_q || reg_data_q || reg_done_q;
+  assign reg_read_start = reg_valid_i && table_sel && !reg_req_i.write && !reg_read_busy;
   assign unused_addr_bits = ^{reg_req_i.addr[2:0]};
 
-  // Give table reads the RAM port for one cycle
+  // Step a table read through request, RAM and data registers. The register bus holds the
+  // request until the ack, and a read that is not taken on its ack starts again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reg_read_q <= 1'b0;
-    else reg_read_q <= reg_read_start;
+    if (!rst_ni) begin
+      reg_issue_q <= 1'b0;
+      reg_data_q  <= 1'b0;
+      reg_done_q  <= 1'b0;
+      reg_entry_q <= '0;
+      reg_high_q  <= 1'b0;
+      reg_rdata_q <= '0;
+    end else begin
+      reg_issue_q <= reg_read_start;
+      reg_data_q  <= reg_issue_q;
+      reg_done_q  <= reg_data_q;
+      if (reg_read_start) begin
+        reg_entry_q <= reg_entry;
+        reg_high_q  <= high_qword;
+      end
+      if (reg_data_q) begin
+        if (reg_high_q) reg_rdata_q <= {31'b0, vector_mask_q[reg_entry_q], read_word[2]};
+        else reg_rdata_q <= {read_word[1], read_word[0]};
+      end
+    end
   end
 
-  assign fill_ready_o = !reg_read_start;
-  assign ram_rd_en = reg_read_start || fill_valid_i;
-  assign ram_rd_addr = reg_read_start ? reg_entry : fill_entry_i;
+  // Register the other reads for one cycle, because the PBA is picked by the request's function
+  assign other_read_start = reg_valid_i && !table_sel && !reg_req_i.write && !other_done_q;
 
-  // Answer reads, table reads a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_done_q <= 1'b0;
+      other_rsp_q  <= '0;
+    end else begin
+      other_done_q <= other_read_start;
+      if (other_read_start) begin
+        other_rsp_q <= '0;
+        if (pba_sel) other_rsp_q.rdata <= 64'(pending_i[reg_req_i.func]);
+        else if (pf_vector_sel) begin
+          other_rsp_q.rdata[3:0] <= inv_vector_o;
+          other_rsp_q.rdata[4] <= inv_enable_o;
+          other_rsp_q.rdata[11:8] <= fault_vector_o;
+          other_rsp_q.rdata[12] <= fault_enable_o;
+        end else other_rsp_q.err <= 1'b1;
+      end
+    end
+  end
+
+  assign fill_ready_o = !reg_issue_q;
+  assign ram_rd_en = reg_issue_q || fill_valid_i;
+  assign ram_rd_addr = reg_issue_q ? reg_entry_q : fill_entry_i;
+
+  // Answer writes at once, table reads three cycles later and other reads one cycle later
   always_comb begin
     reg_ack_o = 1'b0;
     reg_rsp_o = '0;
     if (reg_valid_i) begin
-      if (table_sel && !reg_req_i.write) begin
-        reg_ack_o = reg_read_q;
-        if (high_qword) reg_rsp_o.rdata = {31'b0, vector_mask_q[reg_entry], read_word[2]};
-        else reg_rsp_o.rdata = {read_word[1], read_word[0]};
-      end else begin
+      if (reg_req_i.write) begin
         reg_ack_o = 1'b1;
-        if (pba_sel) reg_rsp_o.rdata = 64'(pending_i[reg_req_i.func]);
-        else if (pf_vector_sel) begin
-          reg_rsp_o.rdata[3:0] = inv_vector_o;
-          reg_rsp_o.rdata[4] = inv_enable_o;
-          reg_rsp_o.rdata[11:8] = fault_vector_o;
-          reg_rsp_o.rdata[12] = fault_enable_o;
-        end else if (!table_sel) reg_rsp_o.err = 1'b1;
+        reg_rsp_o.err = !table_sel && !pba_sel && !pf_vector_sel;
+      end else if (table_sel) begin
+        reg_ack_o = reg_done_q;
+        reg_rsp_o.rdata = reg_rdata_q;
+      end else begin
+        reg_ack_o = other_done_q;
+        reg_rsp_o = other_rsp_q;
       end
     end
   end
@@ -219,8 +266,9 @@ module bsp_msix_table
 
 `ifndef SYNTHESIS
   `BSP_ASSERT(TableAckWithValid, reg_ack_o |-> reg_valid_i)
-  `BSP_ASSERT(TableReadHeld, reg_read_q |-> reg_valid_i && table_sel && !reg_req_i.write)
-  `BSP_ASSERT(TableOnePortUser, !(reg_read_start && fill_valid_i && fill_ready_o))
+  `BSP_ASSERT(TableReadHeld, reg_read_busy |-> reg_valid_i && table_sel && !reg_req_i.write)
+  `BSP_ASSERT(TableReadEntryHeld, reg_read_busy |-> reg_entry == reg_entry_q)
+  `BSP_ASSERT(TableOnePortUser, !(reg_issue_q && fill_valid_i && fill_ready_o))
   `BSP_COVER(TableCoverForward, |forward_q)
 `endif
 
