@@ -38,7 +38,7 @@ module bsp_xlat_leaf
 
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] valid_q;
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] used_q;
-  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] hot_q;
+  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] recent_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_d;
   logic [NumFunc-1:0][Leaf4kWays-1:0] removed_by_func;
@@ -51,23 +51,23 @@ module bsp_xlat_leaf
   func_t p2_func_q;
   logic p2_pointer_q;
   vtag_t p2_vtag_q;
-  way_mask_t p2_valid_q, p2_used_q, p2_hot_q;
+  way_mask_t p2_valid_q, p2_used_q, p2_recent_q;
 
   logic  p3_read_q;
   set_t  p3_set_q;
   func_t p3_func_q;
   logic  p3_pointer_q;
   vtag_t p3_vtag_q;
-  way_mask_t p3_valid_q, p3_used_q, p3_hot_q, p3_hit_q, p3_own_q, p3_clear_q;
+  way_mask_t p3_valid_q, p3_used_q, p3_recent_q, p3_hit_q, p3_own_q, p3_clear_q;
   leaf_entry_t [Leaf4kWays-1:0] p3_way_q;
 
   leaf_entry_t [Leaf4kWays-1:0] way_data;
   way_mask_t hit, own, clear;
   set_t read_set, p3_set;
 
-  way_mask_t victim_mask, hit_pick, own_pick, free_pick, spent_pick, fresh_pick, removed;
-  way_mask_t spent, fresh;
-  logic fill_write, added;
+  way_mask_t victim_mask, hit_pick, own_pick, free_pick, stale_pick, recent_pick, waiting_pick;
+  way_mask_t removed, stale, recent, waiting, expired;
+  logic fill_write, added, age;
   leaf_entry_t fill_entry;
 
   assign read_set = set_i;
@@ -99,7 +99,7 @@ module bsp_xlat_leaf
       p2_vtag_q <= '0;
       p2_valid_q <= '0;
       p2_used_q <= '0;
-      p2_hot_q <= '0;
+      p2_recent_q <= '0;
     end else begin
       p2_read_q <= read_i;
       p2_set_q <= read_set;
@@ -108,7 +108,7 @@ module bsp_xlat_leaf
       p2_vtag_q <= vtag_i;
       p2_valid_q <= valid_q[read_set];
       p2_used_q <= used_q[read_set];
-      p2_hot_q <= hot_q[read_set];
+      p2_recent_q <= recent_q[read_set];
     end
   end
 
@@ -136,7 +136,7 @@ module bsp_xlat_leaf
       p3_vtag_q <= '0;
       p3_valid_q <= '0;
       p3_used_q <= '0;
-      p3_hot_q <= '0;
+      p3_recent_q <= '0;
       p3_hit_q <= '0;
       p3_own_q <= '0;
       p3_clear_q <= '0;
@@ -149,7 +149,7 @@ module bsp_xlat_leaf
       p3_vtag_q <= p2_vtag_q;
       p3_valid_q <= p2_valid_q;
       p3_used_q <= p2_used_q;
-      p3_hot_q <= p2_hot_q;
+      p3_recent_q <= p2_recent_q;
       p3_hit_q <= p2_read_q ? hit : '0;
       p3_own_q <= own;
       p3_clear_q <= clear;
@@ -171,14 +171,17 @@ module bsp_xlat_leaf
 
   assign hit_o = p3_hit_q != '0;
 
-  // Choose where a fill goes: its own key, else an own way at the cap, else a free way, a way
-  // already used once, a way filled but not used yet, and last a rotating way. Leaves of a
-  // sequential copy are used once, so this keeps the rest of a group and pages used often.
-  assign spent = p3_valid_q & p3_used_q & ~p3_hot_q;
-  assign fresh = p3_valid_q & ~p3_used_q & ~p3_hot_q;
+  // Choose where a fill goes: its own key, else an own way at the cap, else a free way, a used
+  // way not used since the set last aged, any used way, and last a leaf still waiting for its
+  // first use. A group fill holds leaves that a sequential copy reaches only later, while the
+  // leaves it has used are dead, so waiting leaves are kept longest.
+  assign stale = p3_valid_q & p3_used_q & ~p3_recent_q;
+  assign recent = p3_valid_q & p3_used_q & p3_recent_q;
+  assign waiting = p3_valid_q & ~p3_used_q;
   assign own_pick = pick_rotated(p3_own_q, rotate_q);
-  assign spent_pick = pick_rotated(spent, rotate_q);
-  assign fresh_pick = pick_rotated(fresh, rotate_q);
+  assign stale_pick = pick_rotated(stale, rotate_q);
+  assign recent_pick = pick_rotated(recent, rotate_q);
+  assign waiting_pick = pick_rotated(waiting, rotate_q);
 
   always_comb begin
     free_pick = '0;
@@ -189,6 +192,7 @@ module bsp_xlat_leaf
 
   always_comb begin
     fill_write = fill_i;
+    age = 1'b0;
     if (p3_hit_q != '0) begin
       victim_mask = hit_pick;
     end else if (at_cap_q[p3_func_q]) begin
@@ -196,12 +200,13 @@ module bsp_xlat_leaf
       fill_write  = fill_i && p3_own_q != '0;
     end else if (p3_valid_q != '1) begin
       victim_mask = free_pick;
-    end else if (spent != '0) begin
-      victim_mask = spent_pick;
-    end else if (fresh != '0) begin
-      victim_mask = fresh_pick;
+    end else if (stale != '0) begin
+      victim_mask = stale_pick;
+    end else if (recent != '0) begin
+      victim_mask = recent_pick;
+      age = 1'b1;
     end else begin
-      victim_mask = way_mask_t'(1) << rotate_q;
+      victim_mask = waiting_pick;
     end
   end
 
@@ -229,20 +234,30 @@ module bsp_xlat_leaf
     end
   end
 
-  // Track use for the victim choice: a hit marks a way used, a second hit marks it hot. A new
-  // leaf starts unused unless its walk answered the lookup that asked for it.
+  // Track use for the victim choice. A hit marks a way used and recent, and a new leaf starts
+  // recent and is used only if its walk answered the lookup that asked for it. A fill that takes
+  // a recent way ages the set, and a leaf still unused after a whole age then counts as used, so
+  // leaves that nobody wants do not stay. A pointer hit only marks the pointer recent, because a
+  // pointer is wanted once for each group of its region.
+  assign expired = valid_q[p3_set] & ~used_q[p3_set] & ~recent_q[p3_set];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q <= '0;
-      hot_q  <= '0;
+      used_q   <= '0;
+      recent_q <= '0;
+    end else if (added && age) begin
+      used_q[p3_set]   <= ((used_q[p3_set] | expired) & ~victim_mask)
+                        | (fill_need_i ? victim_mask : '0);
+      recent_q[p3_set] <= victim_mask;
     end else if (added) begin
-      used_q[p3_set] <= (used_q[p3_set] & ~victim_mask) | (fill_need_i ? victim_mask : '0);
-      hot_q[p3_set]  <= hot_q[p3_set] & ~victim_mask;
+      used_q[p3_set]   <= (used_q[p3_set] & ~victim_mask) | (fill_need_i ? victim_mask : '0);
+      recent_q[p3_set] <= recent_q[p3_set] | victim_mask;
     end else if (fill_write && fill_need_i) begin
-      used_q[p3_set] <= used_q[p3_set] | victim_mask;
+      used_q[p3_set]   <= used_q[p3_set] | victim_mask;
+      recent_q[p3_set] <= recent_q[p3_set] | victim_mask;
     end else if (touch_i && p3_hit_q != '0) begin
-      used_q[p3_set] <= used_q[p3_set] | hit_pick;
-      hot_q[p3_set]  <= hot_q[p3_set] | (used_q[p3_set] & hit_pick);
+      used_q[p3_set]   <= used_q[p3_set] | (p3_pointer_q ? '0 : hit_pick);
+      recent_q[p3_set] <= recent_q[p3_set] | hit_pick;
     end
   end
 

@@ -70,6 +70,7 @@ module bsp_xlat_lookup
 );
 
   localparam int unsigned ClientW = $clog2(NumXlatClient);
+  localparam walker_mask_t MsixWalkerMask = walker_mask_t'(1) << (NumWalker - 1);
 
   typedef logic [NumLookupSlot-1:0] slot_mask_t;
   typedef logic [ClientW-1:0] client_t;
@@ -144,7 +145,8 @@ module bsp_xlat_lookup
 
   slot_mask_t respond_ready, waiting, free_slot;
   lookup_slot_t respond_slot, replay_slot, replay_after, free_index, replay_pointer_q;
-  logic respond_any, replay_any, free_any, walker_any;
+  logic respond_any, replay_any, free_any, walker_any, msix_walker_any;
+  walker_mask_t walker_usable;
   logic take_respond, take_sweep, take_fill, take_replay, take_client;
   client_t client_pick;
   logic client_any;
@@ -203,13 +205,17 @@ module bsp_xlat_lookup
 
   // Find slots that need the pipeline. A waiting slot of a function in teardown replays without
   // a free walker, because its answer is a retry and teardown must not wait for the walkers.
-  assign walker_any = walker_free_i != '0;
+  // The last walker is kept for MSI-X lookups, so a message never waits behind copies' walks.
+  assign walker_any = (walker_free_i & ~MsixWalkerMask) != '0;
+  assign msix_walker_any = walker_free_i != '0;
 
   always_comb begin
     for (int unsigned s = 0; s < NumLookupSlot; s++) begin
       respond_ready[s] = slot_state_q[s] == SL_ATTACHED
                       && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
-      waiting[s] = slot_state_q[s] == SL_WAITING && (walker_any || slot_teardown_q[s]);
+      waiting[s] = slot_state_q[s] == SL_WAITING
+                && ((slot_q[s].client == client_t'(XC_MSIX) ? msix_walker_any : walker_any)
+                    || slot_teardown_q[s]);
       free_slot[s] = slot_state_q[s] == SL_FREE;
     end
   end
@@ -338,7 +344,7 @@ module bsp_xlat_lookup
       .vtag_i      (p1_key[PageW-1:SetW]),
       .hit_o       (leaf_hit),
       .hit_entry_o (leaf_entry),
-      .touch_i     (p3_q.valid && p3_q.kind == OP_LOOKUP && !p3_q.pointer),
+      .touch_i     (p3_q.valid && p3_q.kind == OP_LOOKUP),
       .fill_i      (p3_q.valid && p3_q.kind == OP_FILL && walker_fill_ok_i[p3_q.walker]),
       .fill_need_i (p3_q.need),
       .fill_ppn_i  (p3_q.ppn),
@@ -399,12 +405,15 @@ module bsp_xlat_lookup
   assign merge_now = p3_merge_q & walker_mergeable_i;
   assign upper_fine = upper_hit_i && !upper_i.coarse;
 
+  assign walker_usable = p3_q.client == client_t'(XC_MSIX) ? walker_free_i
+                                                            : walker_free_i & ~MsixWalkerMask;
+
   always_comb begin
     merge_index = '0;
     free_walker = '0;
     for (int w = NumWalker - 1; w >= 0; w--) begin
       if (merge_now[w]) merge_index = walker_t'(w);
-      if (walker_free_i[w]) free_walker = walker_t'(w);
+      if (walker_usable[w]) free_walker = walker_t'(w);
     end
   end
 
@@ -456,7 +465,7 @@ module bsp_xlat_lookup
           attach_walker = merge_index;
         end else if (!p3_q.pointer && !upper_fine) begin
           probe = 1'b1;
-        end else if (walker_free_i != '0) begin
+        end else if (walker_usable != '0) begin
           attach = 1'b1;
           start = 1'b1;
           attach_walker = free_walker;
@@ -630,6 +639,8 @@ module bsp_xlat_lookup
               p3_q.valid && p3_q.kind == OP_LOOKUP && large_hit_i |-> large_i.func == p3_q.func)
   `BSP_ASSERT(LookupStaleNoStart, start |-> !stale_now && epoch_ok)
   `BSP_ASSERT(LookupTeardownNoStart, start |-> !teardown_i[p3_q.func])
+  `BSP_ASSERT(LookupMsixWalkerKept,
+              start && p3_q.client != client_t'(XC_MSIX) |-> !MsixWalkerMask[free_walker])
   `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
 
   // Fills name the set of their leaf through the group base

@@ -18,6 +18,8 @@ package bsp_xlat_pkg;
   localparam int unsigned LeafCountW = $clog2(Leaf4kSets * Leaf4kWays + 1);
   localparam int unsigned GroupEntries = 8;
   localparam int unsigned GroupIndexW = $clog2(GroupEntries);
+  localparam int unsigned FillAhead = 3;
+  localparam int unsigned FuncShift = SetW - FuncW;
 
   // Page bits that select a set and stay in the first page of a 2 MiB region
   localparam logic [2*SetW-1:0] RegionLowMask = ~(2 * SetW)'((64'd1 << LevelIndexW) - 1);
@@ -139,12 +141,12 @@ package bsp_xlat_pkg;
   // functions often use the same IOVAs, and a set taken by all of them would thrash. The page
   // bits within a group only flip set bits, so the leaves of a group share one set base.
   function automatic set_t leaf_set(func_t func, logic [2*SetW-1:0] page_low);
-    return page_low[SetW-1:0] ^ page_low[2*SetW-1:SetW] ^ set_t'({func, 1'b0});
+    return page_low[SetW-1:0] ^ page_low[2*SetW-1:SetW] ^ (set_t'(func) << FuncShift);
   endfunction
 
   // Recover the page of a cached leaf from its set, tag and function
   function automatic page_t leaf_page(set_t set, func_t func, vtag_t vtag);
-    return {vtag, set ^ vtag[SetW-1:0] ^ set_t'({func, 1'b0})};
+    return {vtag, set ^ vtag[SetW-1:0] ^ (set_t'(func) << FuncShift)};
   endfunction
 
   // Test an associative entry against an invalidation scope. A coarse entry is compared as the

@@ -239,7 +239,9 @@ module bsp_xlat_walk
     end
   end
 
-  // Queue the usable leaves of a bottom-level group with the pointer to its table
+  // Queue the needed leaf of a bottom-level group and the next FillAhead leaves with the pointer
+  // to its table. A sequential copy has already used the leaves before the needed one, and in a
+  // cache shared by 64 functions the leaves further on are mostly replaced before it gets there.
   always_comb begin
     group_in = '0;
     group_in.walker = cpl_walker;
@@ -253,7 +255,8 @@ module bsp_xlat_walk
     group_in.table_ppn = table_q[cpl_walker];
     for (int unsigned i = 0; i < GroupEntries; i++) begin
       group_in.usable[i] = group_pte[i].valid && group_pte[i].leaf && group_pte[i].rsvd_lo == '0
-                        && group_pte[i].rsvd_hi == '0;
+                        && group_pte[i].rsvd_hi == '0 && i >= cpl_index
+                        && i <= 32'(cpl_index) + FillAhead;
       group_in.ppn[i] = group_pte[i].ppn;
       group_in.read[i] = group_pte[i].read;
       group_in.write[i] = group_pte[i].write;

@@ -729,8 +729,17 @@ module tb_xlat;
     if (walk_count - walks != 3) fail($sformatf("first walk took %0d reads", walk_count - walks));
     walks = walk_count;
     lookup(1, 1, Region4K + 64'h1_0fff, 0, got);
-    for (int p = 16; p < 24; p++) lookup(p % 3, 1, Region4K + (64'(p) << 12), 0, got);
+    for (int p = 16; p <= 16 + bsp_xlat_pkg::FillAhead; p++)
+      lookup(p % 3, 1, Region4K + (64'(p) << 12), 0, got);
     if (walk_count != walks) fail($sformatf("group neighbours took %0d reads", walk_count - walks));
+
+    // Reach the rest of the group, which later fills place
+    for (int p = 17 + bsp_xlat_pkg::FillAhead; p < 24; p++)
+      lookup(p % 3, 1, Region4K + (64'(p) << 12), 0, got);
+    if (walk_count - walks != (bsp_xlat_pkg::GroupEntries - 1) / (bsp_xlat_pkg::FillAhead + 1))
+      fail($sformatf("rest of the group took %0d reads", walk_count - walks));
+
+    walks = walk_count;
     lookup(0, 1, Region4K + 64'h4_0000, 0, got);
     if (walk_count - walks != 1)
       fail($sformatf("cached pointer left %0d reads", walk_count - walks));
