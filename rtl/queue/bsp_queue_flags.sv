@@ -202,6 +202,9 @@ module bsp_queue_flags
     localparam int unsigned Func = q / QueuesPerFunc;
 
     queue_flags_t flags_q;
+    logic stays_halted;
+
+    assign stays_halted = flags_q.halted && !(op_restart && op_hit[q]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -252,11 +255,13 @@ module bsp_queue_flags
           flags_q.pending <= 1'b1;
         end
 
-        // Halt the queue if enabled when its function loses bus mastering
+        // Halt the queue if enabled when its function loses bus mastering. A restart still
+        // waiting for BUSY is cancelled, and one applied in this cycle counts as a running queue.
         if (bme_fall[Func]) begin
           flags_q.halted <= flags_q.halted || flags_q.enable;
-          flags_q.bme_halt <= flags_q.enable && !flags_q.halted;
-          flags_q.bme_fault <= flags_q.enable && !flags_q.halted;
+          flags_q.bme_halt <= flags_q.enable && !stays_halted;
+          flags_q.bme_fault <= flags_q.enable && !stays_halted;
+          flags_q.restart <= 1'b0;
         end
         if (bme_emit_o && emit_hit[q]) flags_q.bme_fault <= 1'b0;
 
@@ -295,6 +300,11 @@ module bsp_queue_flags
   `BSP_ASSERT(FlagsFetchOnlyWhenIdle,
               op_valid_i && op_i == QOP_FETCH && fetch_started_i |-> !fetching_q[op_qid_i])
   `BSP_ASSERT_STABLE(FlagsRestartHeld, restart_valid_q, restart_grant_i, restart_qid_q)
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_assert
+    `BSP_ASSERT(FlagsBmeCancelsRestart,
+                bme_fall[f] |=> restart_q[f*QueuesPerFunc+:QueuesPerFunc] == '0)
+  end
 `endif
 
 endmodule

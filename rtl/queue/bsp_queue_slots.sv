@@ -36,6 +36,8 @@ module bsp_queue_slots
   localparam int unsigned SharedW = $clog2(NumSlot + 1);
   localparam int unsigned EventW = $bits(quota_event_t);
   localparam int unsigned SlotReserve = SlotShared / 8;
+  localparam int unsigned BusyW = $clog2(NumFunc + 1);
+  localparam int unsigned AllowW = SharedW + 1;
 
   // Free bitmap and its per-group summary
   logic [NumSlot-1:0] free_q, free_d;
@@ -46,6 +48,8 @@ module bsp_queue_slots
   // Quota counters
   logic [NumFunc-1:0][SlotCountW-1:0] used_q;
   logic [SharedW-1:0] shared_q;
+  logic [BusyW-1:0] busy_count_q;
+  logic [SlotCountW-1:0] limit_q, limit_d;
   logic unreserve_out_valid, free_out_valid, unreserve_pop, free_pop;
   quota_event_t unreserve_out, free_in, free_out;
   logic apply;
@@ -54,13 +58,27 @@ module bsp_queue_slots
   logic [DescCountW-1:0] apply_count;
   logic [SlotCountW-1:0] used_old, used_new;
   logic [SharedW-1:0] shared_room;
-  logic [NumFunc-1:0][SlotCountW:0] guaranteed, own_room, room, allow;
+  logic [NumFunc-1:0][SlotCountW:0] guaranteed, own_room, room;
+  logic [NumFunc-1:0][AllowW-1:0] allow;
+  logic [NumFunc-1:0][SlotCountW-1:0] half_room;
   logic [SharedW-1:0] spare;
   logic unreserve_room, free_room;
 
   function automatic logic [SlotCountW-1:0] excess(logic [SlotCountW-1:0] used);
     return (used > SlotCountW'(SlotMinPerFunc)) ? used - SlotCountW'(SlotMinPerFunc) : '0;
   endfunction
+
+  function automatic logic [NumFunc:0][SlotCountW-1:0] limit_table();
+    logic [NumFunc:0][SlotCountW-1:0] table_out;
+    for (int unsigned busy = 0; busy <= NumFunc; busy++) begin
+      int unsigned part = (busy > 1) ? SlotShared / busy : SlotShared;
+      table_out[busy] = (SlotMinPerFunc + part < SlotMaxPerFunc)
+                        ? SlotCountW'(SlotMinPerFunc + part) : SlotCountW'(SlotMaxPerFunc);
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [NumFunc:0][SlotCountW-1:0] LimitTable = limit_table();
 
   // Update the free bitmap
   always_comb begin
@@ -160,12 +178,24 @@ module bsp_queue_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q   <= '0;
+      used_q <= '0;
       shared_q <= '0;
+      busy_count_q <= '0;
     end else if (apply) begin
       used_q[apply_func] <= used_new;
       shared_q <= shared_q + SharedW'(excess(used_new)) - SharedW'(excess(used_old));
+      busy_count_q <= busy_count_q + BusyW'(used_new != '0) - BusyW'(used_old != '0);
     end
+  end
+
+  // Divide the shared slots evenly between functions holding slots
+  // A function above a lowered limit keeps its slots until they retire and takes no more, so
+  // the limits sum to the pool again as its copies finish.
+  assign limit_d = LimitTable[busy_count_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) limit_q <= SlotCountW'(SlotMaxPerFunc);
+    else limit_q <= limit_d;
   end
 
   // Work out how many more slots each function may reserve
@@ -174,11 +204,13 @@ module bsp_queue_slots
     for (int f = 0; f < NumFunc; f++) begin
       guaranteed[f] = (used_q[f] < SlotCountW'(SlotMinPerFunc))
                       ? (SlotCountW + 1)'(SlotMinPerFunc) - {1'b0, used_q[f]} : '0;
-      own_room[f] = (used_q[f] < SlotCountW'(SlotMinPerFunc))
-                    ? (SlotCountW + 1)'(SlotMaxPerFunc - SlotMinPerFunc)
-                    : (SlotCountW + 1)'(SlotMaxPerFunc) - {1'b0, used_q[f]};
+      if (used_q[f] < SlotCountW'(SlotMinPerFunc))
+        own_room[f] = {1'b0, limit_q} - (SlotCountW + 1)'(SlotMinPerFunc);
+      else if (used_q[f] < limit_q) own_room[f] = {1'b0, limit_q} - {1'b0, used_q[f]};
+      else own_room[f] = '0;
       if (32'(shared_room) < 32'(own_room[f])) own_room[f] = (SlotCountW + 1)'(shared_room);
       room[f] = guaranteed[f] + own_room[f];
+      half_room[f] = SlotCountW'((room[f] + (SlotCountW + 1)'(1)) >> 1);
     end
   end
 
@@ -189,15 +221,16 @@ module bsp_queue_slots
     spare = (shared_q < SharedW'(SlotShared - SlotReserve))
             ? SharedW'(SlotShared - SlotReserve) - shared_q : '0;
     for (int f = 0; f < NumFunc; f++) begin
-      allow[f] = (used_q[f] > SlotCountW'(SlotMinPerFunc)) ? {1'b0, used_q[f]}
-                                                           : (SlotCountW + 1)'(SlotMinPerFunc);
-      if (32'(spare) >= SlotMaxPerFunc) allow[f] = (SlotCountW + 1)'(SlotMaxPerFunc);
-      else allow[f] = allow[f] + (SlotCountW + 1)'(spare);
-      if (allow[f] > (SlotCountW + 1)'(SlotMaxPerFunc))
-        allow[f] = (SlotCountW + 1)'(SlotMaxPerFunc);
+      allow[f] = (used_q[f] > SlotCountW'(SlotMinPerFunc)) ? AllowW'(used_q[f])
+                                                           : AllowW'(SlotMinPerFunc);
+      allow[f] = allow[f] + AllowW'(spare);
+      if (allow[f] > AllowW'(limit_q)) allow[f] = AllowW'(limit_q);
     end
   end
 
+  // Offer each fetch at most half of the room
+  // A queue that starts alone would otherwise take every slot its function can get before the
+  // function's other queues ring, and hold them for as long as its copies run.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_o <= '0;
@@ -205,8 +238,8 @@ module bsp_queue_slots
       busy_o  <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
-        avail_o[f] <= (room[f] > (SlotCountW + 1)'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)
-                                                                 : DescCountW'(room[f]);
+        avail_o[f] <= (half_room[f] > SlotCountW'(FetchMaxDesc)) ? DescCountW'(FetchMaxDesc)
+                                                                : DescCountW'(half_room[f]);
         allow_o[f] <= SlotCountW'(allow[f]);
         busy_o[f] <= used_q[f] != '0;
       end
@@ -222,9 +255,13 @@ module bsp_queue_slots
   `BSP_ASSERT(SlotNoUnderflow, apply && !apply_add |-> used_old >= SlotCountW'(apply_count))
   `BSP_ASSERT(SlotUnreserveRoom, unreserve_valid_i |-> unreserve_room)
   `BSP_ASSERT(SlotFreeRoom, free_valid_i |-> free_room)
+  logic [NumFunc-1:0] holding;
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
+    assign holding[f] = used_q[f] != '0;
     `BSP_ASSERT(SlotAllowBound, allow_o[f] <= SlotCountW'(SlotMaxPerFunc))
   end
+  `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones(holding))
+  `BSP_ASSERT(SlotLimitBound, limit_q >= SlotCountW'(SlotMinPerFunc))
 `endif
 
 endmodule
