@@ -255,7 +255,7 @@ module bsp_func
   end
 
   assign log_pop = take && !reg_req_i.write && log_sel;
-  assign overflow_clear = take && reg_req_i.write && overflow_sel && (reg_req_i.wstrb != '0);
+  assign overflow_clear = take && reg_req_i.write && overflow_sel && (reg_req_i.wstrb[3:0] != '0);
 
   // Program the apertures
   always_ff @(posedge clk_i or negedge rst_ni) begin
