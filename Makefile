@@ -35,15 +35,14 @@ test:
 
 # More seeds of the mixed random test than CI runs, three at a time on one testbench build
 RANDOM_SEEDS ?= $(shell seq 101 200)
+RANDOM_JOBS ?= 3
 RANDOM_DIR := $(BUILD)/random
 random:
 	@mkdir -p $(RANDOM_DIR)
 	@for seed in $(RANDOM_SEEDS); do echo "test_random_mixed $$seed"; done > $(RANDOM_DIR)/list.txt
 	@$(MAKE) -s -f dv/tests.mk tb-build TB_DIR=$(RANDOM_DIR)/tb
-	@for shard in 0 1 2; do \
-	  $(MAKE) -s -f dv/tests.mk run TB_DIR=$(RANDOM_DIR)/tb TB_LIST=$(RANDOM_DIR)/list.txt \
-	    TB_SHARDS=3 TB_SHARD=$$shard > $(RANDOM_DIR)/shard$$shard.log 2>&1 & \
-	done; wait; \
+	@$(MAKE) -s -f dv/tests.mk run TB_DIR=$(RANDOM_DIR)/tb TB_LIST=$(RANDOM_DIR)/list.txt \
+	  TB_JOBS=$(RANDOM_JOBS) > $(RANDOM_DIR)/run.log 2>&1; \
 	for seed in $(RANDOM_SEEDS); do \
 	  log=$(RANDOM_DIR)/tb/logs/test_random_mixed.$$seed.log; \
 	  result=$$(grep -m1 -E '^(PASS|FAIL) ' $$log 2>/dev/null || echo "FAIL no result line"); \

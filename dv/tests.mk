@@ -10,9 +10,10 @@ TB_SOURCES := dv/model/bsp_mem_pkg.sv $(TB_REF) dv/tb/bsp_tb_pkg.sv dv/tb/bsp_ho
   dv/tb/bsp_mmio_bfm.sv dv/tb/bsp_sideband_bfm.sv dv/tb/bsp_axi_mem.sv dv/tests/bsp_tests.sv \
   dv/tb/bsp_tb_top.sv dv/tb/bsp_dpi.c
 TB_OPT ?= -O1
-# Run every TB_SHARDS-th listed test, starting at TB_SHARD
-TB_SHARDS ?= 1
-TB_SHARD ?= 0
+# Run TB_JOBS tests at a time, longest first by the times that the last run kept in TB_DIR, or by
+# TB_TIMES when TB_DIR has none yet
+TB_JOBS ?= 1
+TB_TIMES ?= dv/tests/times.txt
 TB_SVA := $(wildcard $(TB_RTL_ROOT)/formal/sby/sva.f)
 TB_COVERAGE ?=
 # Start every flop, array and RAM word from random values chosen by the test's seed, so that
@@ -63,33 +64,58 @@ FORCE:
 tb-build: $(TB_BIN)
 
 # Run every listed test; known issues are reported but do not fail the target. A coverage build
-# also writes one data file per test into $(TB_DIR)/coverage
+# also writes one data file per test into $(TB_DIR)/coverage. Each worker takes the next test
+# from the queue, so the workers finish together. Tests without a known time go first
+TB_QUEUE := $(TB_DIR)/queue.txt
+TB_RESULTS := $(TB_DIR)/results.txt
+TB_LAST_TIMES := $(firstword $(wildcard $(TB_DIR)/times.txt) $(wildcard $(TB_TIMES)))
+
+# Run one test, given its name and seed, and print its result line with its wall time
+define TB_RUN_ONE
+name=$$1; test_seed=$$2; \
+log=$(TB_DIR)/logs/$$name.$$test_seed.log; \
+echo "Running $$name (seed $$test_seed)"; \
+start=$$(date +%s.%N); \
+$(TB_BIN) +TEST=$$name +SEED=$$test_seed \
+  $(if $(TB_COVERAGE),+verilator+coverage+file+$(TB_DIR)/coverage/$$name.$$test_seed.dat) \
+  $(if $(TB_RANDOM_INIT),+verilator+seed+$$test_seed +verilator+rand+reset+2) \
+  > $$log 2>&1 < /dev/null; \
+seconds=$$(echo "$$start $$(date +%s.%N)" | awk '{ printf "%.1f", $$2 - $$1 }'); \
+echo "$$name $$test_seed $$seconds" >> $(TB_DIR)/times.new; \
+if grep -q "^PASS $$name\$$" $$log; then \
+  echo "PASS $$name ($$seconds s)"; echo pass >> $(TB_RESULTS); \
+else \
+  reason=$$(grep -m1 "^FAIL $$name" $$log | sed "s/^FAIL $$name: //"); \
+  [ -n "$$reason" ] || reason="no result line, simulation stopped ($$(grep -m1 -E 'Error|Assert' $$log))"; \
+  if grep -q "^$$name\b" $(TB_KNOWN) 2>/dev/null; then \
+    echo "FAIL $$name: $$reason (known issue, not counted, $$seconds s)"; echo known >> $(TB_RESULTS); \
+  else \
+    echo "FAIL $$name: $$reason ($$seconds s)"; echo fail >> $(TB_RESULTS); \
+  fi; \
+fi
+endef
+export TB_RUN_ONE
+
 run: $(TB_BIN)
 	@mkdir -p $(TB_DIR)/logs $(if $(TB_COVERAGE),$(TB_DIR)/coverage); \
-	passed=0; failed=0; known=0; \
-	index=0; \
-	while read -r name test_seed; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
-	  index=$$((index + 1)); \
-	  [ $$(( (index - 1) % $(TB_SHARDS) )) -eq $(TB_SHARD) ] || continue; \
-	  log=$(TB_DIR)/logs/$$name.$${test_seed:-1}.log; \
-	  echo "Running $$name (seed $${test_seed:-1})"; \
-	  $(TB_BIN) +TEST=$$name +SEED=$${test_seed:-1} \
-	    $(if $(TB_COVERAGE),+verilator+coverage+file+$(TB_DIR)/coverage/$$name.$${test_seed:-1}.dat) \
-	    $(if $(TB_RANDOM_INIT),+verilator+seed+$${test_seed:-1} +verilator+rand+reset+2) \
-	    > $$log 2>&1 < /dev/null; \
-	  if grep -q "^PASS $$name\$$" $$log; then \
-	    echo "PASS $$name"; passed=$$((passed + 1)); \
-	  else \
-	    reason=$$(grep -m1 "^FAIL $$name" $$log | sed "s/^FAIL $$name: //"); \
-	    [ -n "$$reason" ] || reason="no result line, simulation stopped ($$(grep -m1 -E 'Error|Assert' $$log))"; \
-	    if grep -q "^$$name\b" $(TB_KNOWN) 2>/dev/null; then \
-	      echo "FAIL $$name: $$reason (known issue, not counted)"; known=$$((known + 1)); \
-	    else \
-	      echo "FAIL $$name: $$reason"; failed=$$((failed + 1)); \
-	    fi; \
-	  fi; \
-	done < $(TB_LIST); \
+	rm -f $(TB_RESULTS) $(TB_DIR)/times.new; \
+	awk '$$1 == "" || $$1 ~ /^#/ { next } \
+	  FILENAME != "$(TB_LIST)" { seconds[$$1 " " $$2] = $$3; next } \
+	  { key = $$1 " " ($$2 == "" ? 1 : $$2); \
+	    printf "%d %s %s\n", key in seconds ? 1 : 0, key in seconds ? seconds[key] : -NR, key }' \
+	  $(TB_LAST_TIMES) $(TB_LIST) | sort -k1,1n -k2,2gr | cut -d' ' -f3- > $(TB_QUEUE); \
+	echo "Running $$(wc -l < $(TB_QUEUE)) tests, $(TB_JOBS) at a time$(if $(TB_LAST_TIMES),, in the listed order)"; \
+	xargs -r -P $(TB_JOBS) -L 1 sh -c "$$TB_RUN_ONE" sh < $(TB_QUEUE); \
+	echo "Test time $$(awk '{ sum += $$3 } END { printf "%.1f", sum }' $(TB_DIR)/times.new) s in all"; \
+	awk '$$1 !~ /^#/ && NF == 3 { seconds[$$1 " " $$2] = $$3 } \
+	  END { for (key in seconds) print key, seconds[key] }' \
+	  $(TB_LAST_TIMES) $(TB_DIR)/times.new | sort -k3,3gr > $(TB_DIR)/times.txt.tmp; \
+	mv $(TB_DIR)/times.txt.tmp $(TB_DIR)/times.txt; \
+	passed=$$(grep -c '^pass$$' $(TB_RESULTS)); \
+	failed=$$(grep -c '^fail$$' $(TB_RESULTS)); \
+	known=$$(grep -c '^known$$' $(TB_RESULTS)); \
 	[ $$known -eq 0 ] || echo "$$known known issues failed and are not counted"; \
+	missing=$$(( $$(wc -l < $(TB_QUEUE)) - passed - failed - known )); \
+	[ $$missing -eq 0 ] || { echo "FAIL run: $$missing tests were not run"; failed=$$((failed + 1)); }; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -3,35 +3,37 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 export BSP_ROOT=$PWD
-logs=build/test
+logs=${TEST_LOGS:-build/test}
 mkdir -p "$logs"
 
-# Suites: name and command; each prints PASS/FAIL lines and a closing "N passed, N failed"
-shards=${TOP_SHARDS:-4}
+# Suites: name and command; each prints PASS/FAIL lines and a closing "N passed, N failed". The
+# top-level tests share one queue, one worker per core
+top_jobs=${TOP_JOBS:-$(nproc)}
 suites=(
   "unit_cpl|make -s -f dv/unit/cpl/unit.mk run"
   "unit_sched|make -s -f dv/unit/sched/unit.mk run"
   "unit_xlat|make -s -f dv/unit/xlat/unit.mk run"
+  "top|make -s -f dv/tests.mk run TB_JOBS=$top_jobs"
 )
-for ((shard = 0; shard < shards; shard++)); do
-  suites+=("top$shard|make -s -f dv/tests.mk run TB_SHARDS=$shards TB_SHARD=$shard")
-done
 
 known=dv/known_issues.txt
 passed=0
 failed=0
 known_failed=0
 
-# Start the unit suites, build the top-level testbench once, then start its shards
+# Start the unit suites, build the top-level testbench once, then start its queue
 declare -A pids
+declare -A starts
 built=unknown
 for entry in "${suites[@]}"; do
   name=${entry%%|*}
   command=${entry#*|}
   if [ $built = unknown ] && [[ $name == top* ]]; then
     echo "test: building the top-level testbench"
+    build_start=$SECONDS
     if make -s -f dv/tests.mk tb-build >"$logs/top_build.log" 2>&1; then
       built=yes
+      echo "test: top-level build took $((SECONDS - build_start)) s"
     else
       built=no
       echo "test: top-level build failed, see $logs/top_build.log"
@@ -43,6 +45,7 @@ for entry in "${suites[@]}"; do
     command=false
   fi
   echo "test: starting suite $name"
+  starts[$name]=$SECONDS
   $command >"$logs/$name.log" 2>&1 &
   pids[$name]=$!
 done
@@ -52,7 +55,8 @@ for entry in "${suites[@]}"; do
   log=$logs/$name.log
   wait "${pids[$name]}"
   status=$?
-  echo "test: suite $name finished with exit $status"
+  echo "test: suite $name finished with exit $status after $((SECONDS - starts[$name])) s"
+  grep -E '^Test time ' "$log" || true
   grep -E '^(PASS|FAIL) ' "$log" || true
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$summary" ]; then

@@ -29,4 +29,32 @@ package bsp_tb_init_pkg;
     return mix(hash ^ 64'(seed));
   endfunction
 
+  localparam int unsigned MaxBits = 1024;
+
+  // Build the next word from 64-bit steps
+  function automatic logic [MaxBits-1:0] random_word(inout logic [63:0] state,
+                                                     input int unsigned bits);
+    logic [MaxBits-1:0] word = '0;
+    for (int unsigned c = 0; c < (bits + 63) / 64; c++) begin
+      state = mix(state);
+      word[c*64+:64] = state;
+    end
+    return word;
+  endfunction
+
 endpackage
+
+// Fill every word of the bound model's array
+`define BSP_TB_INIT_FILL(memory) \
+  if (Words > 0) begin : g_fill \
+    initial begin \
+      logic [63:0] state; \
+      if (Bits > bsp_tb_init_pkg::MaxBits) \
+        $fatal(1, "random fill: %0d bits is wider than %0d", Bits, bsp_tb_init_pkg::MaxBits); \
+      if (bsp_tb_init_pkg::enabled()) begin \
+        state = bsp_tb_init_pkg::start($sformatf("%m")); \
+        for (int unsigned w = 0; w < Words; w++) \
+          memory[w] <= Bits'(bsp_tb_init_pkg::random_word(state, Bits)); \
+      end \
+    end \
+  end

@@ -223,21 +223,7 @@
     model_off();
     bsp_tb_top.u_axi.check_targets = 0;
     window_cycles = PerfBin;
-    for (int f = 0; f < funcs; f++) begin
-      bring_up(f, 2, 1, 0, log2);
-      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfWeightReg)), 1 + f % 8, 4);
-    end
-    reg_expect(0, 1, int'(bsp_dpi_mg_func(63, MfWeightReg)), 4, 8, 64'hff, "weight of f63");
-
-    // Warm the translations so that every function is ready when the load starts
-    for (int f = 0; f < funcs; f++) begin
-      post_load(f, 0, DIR_H2D, data_base(f), 0, 4096);
-      post_load(f, 1, DIR_D2H, data_base(f) + 64'h10_0000, 64'h1_0000, 4096);
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    wait_first_records(funcs, 2, 0, 200_000);
-    tb_note("translations warm");
+    warm_up(funcs, 1, 1, log2, 1);
 
     // Queue 64 KiB copies over one buffer per direction, since their data is never checked
     for (int f = 0; f < funcs; f++)

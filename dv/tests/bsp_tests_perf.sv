@@ -176,6 +176,36 @@
     end
   endfunction
 
+  // Bring up every function at weight 1 or 1 + f % 8, then warm the 2 MiB data leaves and the
+  // ring pages with one 4 KiB copy per queue. Minimums set 2 tags and 8 lines for each function
+  task automatic warm_up(input int funcs, input bit reads, input bit writes, input int log2,
+                         input bit weighted, input bit minimums = 0);
+    int queue_count = int'(reads) + int'(writes);
+    int last = funcs - 1;
+    for (int f = 0; f < funcs; f++) begin
+      bring_up(f, queue_count, 1, 0, log2);
+      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfWeightReg)), weighted ? 1 + f % 8 : 1, 4);
+      if (minimums) begin
+        reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfTagQuotaReg)),
+                  longint'(bsp_dpi_tag_quota(2, 216)), 4);
+        reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfLineQuotaReg)),
+                  longint'(bsp_dpi_line_quota(8, 1024)), 4);
+      end
+    end
+    reg_expect(0, 1, int'(bsp_dpi_mg_func(last, MfWeightReg)), 4, weighted ? 1 + last % 8 : 1,
+               64'hff, $sformatf("weight of f%0d", last));
+
+    // Finish one copy on every queue
+    for (int f = 0; f < funcs; f++) begin
+      if (reads) post_load(f, 0, DIR_H2D, data_base(f), 0, 4096);
+      if (writes)
+        post_load(f, queue_count - 1, DIR_D2H, data_base(f) + 64'h10_0000, 64'h1_0000, 4096);
+      for (int q = 0; q < queue_count; q++) ring_doorbell(f, q);
+    end
+    wait_first_records(funcs, queue_count, 0, 200_000);
+    tb_note("translations warm");
+  endtask
+
   // Both directions at weight 1 on every function, translations warm, 4 KiB blocks
   task automatic test_throughput_weight_one();
     int funcs = 64;
@@ -187,21 +217,7 @@
     init_dut();
     model_off();
     bsp_tb_top.u_axi.check_targets = 0;
-    for (int f = 0; f < funcs; f++) begin
-      bring_up(f, 2, 1, 0, log2);
-      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfWeightReg)), 1, 4);
-    end
-    reg_expect(0, 1, int'(bsp_dpi_mg_func(37, MfWeightReg)), 4, 1, 64'hff, "weight of f37");
-
-    // Warm the 2 MiB data leaves and the ring pages with one copy per queue
-    for (int f = 0; f < funcs; f++) begin
-      post_load(f, 0, DIR_H2D, data_base(f), 0, 4096);
-      post_load(f, 1, DIR_D2H, data_base(f) + 64'h10_0000, 64'h1_0000, 4096);
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    wait_first_records(funcs, 2, 0, 200_000);
-    tb_note("translations warm");
+    warm_up(funcs, 1, 1, log2, 0);
 
     // Queue 4 KiB blocks over four host and device buffers per direction
     for (int f = 0; f < funcs; f++)
@@ -430,24 +446,7 @@
     model_off();
     bsp_tb_top.u_axi.check_targets = 0;
     window_cycles = PerfBin;
-    for (int f = 0; f < funcs; f++) begin
-      bring_up(f, queue_count, 1, 0, log2);
-      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfWeightReg)), 1 + f % 8, 4);
-      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfTagQuotaReg)),
-                longint'(bsp_dpi_tag_quota(2, 216)), 4);
-      reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfLineQuotaReg)),
-                longint'(bsp_dpi_line_quota(8, 1024)), 4);
-    end
-
-    // Warm the translations so that every function is ready when the load starts
-    for (int f = 0; f < funcs; f++) begin
-      if (reads) post_load(f, 0, DIR_H2D, data_base(f), 0, 4096);
-      if (writes)
-        post_load(f, queue_count - 1, DIR_D2H, data_base(f) + 64'h10_0000, 64'h1_0000, 4096);
-      for (int q = 0; q < queue_count; q++) ring_doorbell(f, q);
-    end
-    wait_first_records(funcs, queue_count, 0, 200_000);
-    tb_note("translations warm");
+    warm_up(funcs, reads, writes, log2, 1, 1);
 
     // Repeat the copies over one buffer per direction, since their data is never checked
     for (int f = 0; f < funcs; f++)
