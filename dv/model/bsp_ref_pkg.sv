@@ -123,6 +123,9 @@ package bsp_ref_pkg;
     bit wrap;
     bit halted;
     status_e error = ST_OK;
+    bit [15:0] error_also;
+    int restart_desc = -1;
+    status_e restart_error = ST_OK;
     int retired_head;
     bit retired_wrap;
     ref_record records[$];
@@ -346,9 +349,8 @@ package bsp_ref_pkg;
         addr_t page;
 
         int read_error = host_read_error(entry_addr & ~64'h3f, 64);
-        if (read_error != 0 || !func_bme[0]) begin
-          if (read_error != 0)
-            add_fault(0, 0, host_fault(read_error), 0, 1, longint'(entry_addr & ~64'h3f));
+        if (read_error != 0) begin
+          add_fault(0, 0, host_fault(read_error), 0, 1, longint'(entry_addr & ~64'h3f));
           result.fault = XF_WALK_ERROR;
           return result;
         end
@@ -551,6 +553,18 @@ package bsp_ref_pkg;
       return (offset > at) ? 0 : at - offset;
     endfunction
 
+    // Whether the H2D read request that holds position at fails on the host
+    protected function bit read_fails(int func, addr_t iova, longint unsigned at,
+                                      copy_event_t events[$]);
+      longint unsigned first = request_start(func, 0, iova, at);
+      foreach (events[e]) begin
+        if (events[e].kind inside {FK_CPL_UR, FK_CPL_CA, FK_CPL_POISON, FK_CPL_TIMEOUT} &&
+            request_start(func, 0, iova, events[e].pos) == first)
+          return 1;
+      end
+      return 0;
+    endfunction
+
     // Runs the data movement of one descriptor and returns the allowed statuses
     protected function bit [15:0] run_copy(ref_desc desc, addr_t iova, addr_t dev_off,
                                            longint unsigned len, bit shadow);
@@ -612,15 +626,23 @@ package bsp_ref_pkg;
         end
       end
 
-      // Find failing AXI bursts, widened to whole beats
+      // Find failing AXI bursts, widened to whole beats. An H2D request whose host read fails
+      // issues no AXI write, so the fault falls to the next request that touches the beats.
       foreach (axi_errors[e]) begin
         addr_t start = axi_errors[e].addr & ~64'h3f;
         addr_t stop = (axi_errors[e].addr + axi_errors[e].len + 63) & ~64'h3f;
         addr_t first = base + dev_off;
         if (overlaps(first, aperture_end, start, stop - start)) begin
           longint unsigned at = (start > first) ? start - first : 0;
-          events.push_back('{at, ST_AXI_ERR, d2h ? FK_AXI_RD : FK_AXI_WR,
-                             longint'(dev_off + request_start(func, d2h, iova, at))});
+          longint unsigned last = (stop - first < aperture_end) ? stop - first : aperture_end;
+          while (!d2h && at < last && read_fails(func, iova, at, events)) begin
+            int code = func_mrrs[func];
+            longint unsigned limit = (code >= 2) ? 64'd512 : 64'd128 << code;
+            at += limit - ((iova + at) & (limit - 1));
+          end
+          if (at < last)
+            events.push_back('{at, ST_AXI_ERR, d2h ? FK_AXI_RD : FK_AXI_WR,
+                               longint'(dev_off + request_start(func, d2h, iova, at))});
         end
       end
 
@@ -853,6 +875,8 @@ package bsp_ref_pkg;
         state.retired_wrap = 0;
         state.halted = 0;
         state.error = ST_OK;
+        state.error_also = 0;
+        state.restart_desc = -1;
         if (state.log2_size < MinRingLog2 || state.log2_size > MaxRingLog2) begin
           add_fault(func, qnum, FK_DESC, 1);
           halt_queue(func, qnum, ST_DESC_ERR, 0);
@@ -867,13 +891,17 @@ package bsp_ref_pkg;
       end
       state.enabled = enable;
 
-      // Restart waits for the discarded work, then runs it again from the head
+      // Restart waits for the discarded work, then runs it again from the head. Keep the earlier
+      // ERROR until a record shows the restart ran, because a bus-master clear cancels it before.
       if (value[QcRestartBit] && state.halted) begin
         ref_desc snapshot[$] = live;
         foreach (snapshot[d])
           if (snapshot[d].func == func && snapshot[d].qnum == qnum) retire_unknown(snapshot[d]);
+        state.restart_error = state.error;
+        state.restart_desc = descs.size();
         state.halted = 0;
         state.error = ST_OK;
+        state.error_also = 0;
         state.fetch = state.head;
         run_queue(func, qnum);
       end
@@ -923,8 +951,31 @@ package bsp_ref_pkg;
       fault_status_allowed[func] = 0;
     endfunction
 
+    // Whether a restart of the queue may still wait for BUSY, with no record of its run seen
+    protected function bit restart_unconfirmed(int func, int qnum);
+      int first = queues[func][qnum].restart_desc;
+      if (first < 0) return 0;
+      for (int d = first; d < descs.size(); d++)
+        if (descs[d].func == func && descs[d].qnum == qnum && descs[d].retired) return 0;
+      return 1;
+    endfunction
+
+    // A cancelled restart leaves the queue halted with its earlier ERROR and no halt fault
+    protected function void bme_halt(int func, int qnum, bit unconfirmed);
+      ref_queue state = queues[func][qnum];
+      if (state.halted) add_fault(func, qnum, FK_QUEUE_HALT, 0);
+      else halt_queue(func, qnum, ST_GATE_DROP, !unconfirmed);
+      if (unconfirmed) begin
+        state.error_also[4'(state.restart_error)] = 1;
+        state.error_also[4'(ST_GATE_DROP)] = 1;
+      end
+      state.restart_desc = -1;
+    endfunction
+
     // Bus-master clear halts the queues at the last record that reached the host
     protected function void bus_master_clear(int func);
+      bit unconfirmed[QueuesPerFunc];
+      for (int q = 0; q < QueuesPerFunc; q++) unconfirmed[q] = restart_unconfirmed(func, q);
       forget_pending(func);
 
       // Allow queued requests to be dropped at the gate, messages with queue 0
@@ -939,8 +990,7 @@ package bsp_ref_pkg;
         state.wrap = state.retired_wrap;
         state.fetch = state.tail;
         add_fault(func, q, FK_GATE_DROP, 0, 1);
-        if (state.halted) add_fault(func, q, FK_QUEUE_HALT, 0);
-        else halt_queue(func, q, ST_GATE_DROP);
+        bme_halt(func, q, unconfirmed[q]);
       end
     endfunction
 
@@ -1149,6 +1199,12 @@ package bsp_ref_pkg;
     function int unsigned queue_status(int func, int qnum);
       ref_queue state = queues[func][qnum];
       return {16'h0, state.error, 7'h0, state.halted};
+    endfunction
+
+    // ERROR values the design may show for the queue
+    function bit queue_error_allowed(int func, int qnum, int code);
+      ref_queue state = queues[func][qnum];
+      return code == int'(state.error) || (code < 16 && state.error_also[code]);
     endfunction
 
     // Splits an MG_FAULT_LOG value; an empty log gives kind -1
@@ -1536,6 +1592,8 @@ package bsp_ref_pkg;
     // Records already accepted on RQ when bus mastering drops still arrive, so the queue keeps
     // them and takes its restart position from the last one that did
     protected function void mixed_bus_master_clear(int func);
+      bit unconfirmed[QueuesPerFunc];
+      for (int q = 0; q < QueuesPerFunc; q++) unconfirmed[q] = restart_unconfirmed(func, q);
       forget_pending(func);
       add_fault(func, 0, FK_GATE_DROP, 0, 1);
       for (int q = 0; q < QueuesPerFunc; q++) begin
@@ -1544,8 +1602,7 @@ package bsp_ref_pkg;
         state.fetch = state.tail;
         bme_halted[func][q] = 1;
         add_fault(func, q, FK_GATE_DROP, 0, 1);
-        if (state.halted) add_fault(func, q, FK_QUEUE_HALT, 0);
-        else halt_queue(func, q, ST_GATE_DROP);
+        bme_halt(func, q, unconfirmed[q]);
       end
     endfunction
 
@@ -1582,6 +1639,16 @@ package bsp_ref_pkg;
         end
       end
       return 0;
+    endfunction
+
+    // Required messages that have not arrived
+    function int mixed_messages_owed();
+      int owed = 0;
+      for (int f = 0; f < NumFunc; f++)
+        for (int v = 0; v < MsixVectors; v++)
+          foreach (msi_exp[f][v][m])
+            if (msi_exp[f][v][m].required && !msi_exp[f][v][m].arrived) owed++;
+      return owed;
     endfunction
 
     // Required records of a queue that have not arrived

@@ -1401,5 +1401,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_order.sv"
 `include "dv/tests/bsp_tests_random.sv"
 `include "dv/tests/bsp_tests_cover.sv"
+`include "dv/tests/bsp_tests_mut.sv"
 
 endmodule

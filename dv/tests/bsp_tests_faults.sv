@@ -810,4 +810,120 @@
     check_all();
   endtask
 
+  // Hold a VF's table walks while the PF has no bus mastering, then release them
+  task automatic test_walk_waits_for_pf_master();
+    int unsigned reads_before;
+    int unsigned writes_before;
+    set_budget(80_000);
+    init_dut();
+    bring_up(1, 1, 0);
+    add_copy(1, 0, DIR_H2D, 4096);
+    add_copy(1, 0, DIR_D2H, 4096);
+
+    // Clear the PF's bus mastering, then ring the VF with nothing cached
+    bsp_tb_top.u_sb.set_bme(0, 0);
+    wait_cycles(1000);
+    reads_before = bsp_tb_top.u_host.reads_seen;
+    writes_before = bsp_tb_top.u_host.writes_seen;
+    ring_doorbell(1, 0);
+    wait_cycles(6000);
+
+    // Check that nothing went out and nothing faulted
+    if (bsp_tb_top.u_host.reads_seen != reads_before || bsp_tb_top.u_host.writes_seen != writes_before)
+      tb_error($sformatf("%0d reads and %0d writes reached the host while the PF had no bus mastering",
+                         bsp_tb_top.u_host.reads_seen - reads_before,
+                         bsp_tb_top.u_host.writes_seen - writes_before));
+    if (records_missing() != copies.size())
+      tb_error($sformatf("%0d records written while the walks had to wait",
+                         copies.size() - records_missing()));
+    check_faults();
+    tb_note("no request and no fault while the PF had no bus mastering");
+
+    // Set it again and let the walks and copies finish
+    bsp_tb_top.u_sb.set_bme(0, 1);
+    wait_records(30_000);
+    check_all();
+  endtask
+
+  // Read QR_STATUS of a queue
+  task automatic read_queue_status(input int func, input int queue, output longint unsigned data);
+    int status;
+    reg_read(func, 0, int'(bsp_dpi_queue_reg(queue, QStatus)), 4, data, status);
+    if (status != StatusOk) tb_error($sformatf("f%0d q%0d status read answered %0d", func, queue,
+                                               status));
+  endtask
+
+  // Clear bus mastering while a restart waits for BUSY, then restart with bus mastering set
+  task automatic test_bme_clear_cancels_waiting_restart();
+    int func = 1;
+    int halts = 0;
+    addr_t iova;
+    longint unsigned data;
+    longint unsigned stop;
+    int status;
+    set_budget(200_000);
+    init_dut();
+    bsp_tb_top.u_host.latency = 2000;
+    bring_up(func, 1, 0);
+
+    // Fail descriptor 0 across the aperture end while descriptor 1 reads
+    iova = host_alloc(func, 2048, 512);
+    fill_source(func, DIR_H2D, iova, 0, 2048);
+    post_copy(func, 0, DIR_H2D, iova, DevWindowSize - 1024, 2048, 0, int'(ST_APERTURE));
+    add_copy(func, 0, DIR_H2D, 65536, 512, 512, 0, 0, 0);
+    ring_doorbell(func, 0);
+    while (!copies[0].recorded && cycle < bsp_tb_top.budget) wait_cycles(4);
+
+    // Write RESTART while BUSY is set
+    read_queue_status(func, 0, data);
+    tb_note($sformatf("f%0d q0 status %h after the failing record", func, data));
+    if (bsp_dpi_queue_halted(32'(data)) == 0 || bsp_dpi_queue_busy(32'(data)) == 0)
+      tb_error("queue not halted and busy after its failing record, so no restart can wait");
+    restart_queue(func, 0);
+    read_queue_status(func, 0, data);
+    tb_note($sformatf("f%0d q0 status %h after RESTART", func, data));
+    if (bsp_dpi_queue_halted(32'(data)) == 0 || bsp_dpi_queue_busy(32'(data)) == 0)
+      tb_error("restart did not wait for BUSY");
+
+    // Clear bus mastering before BUSY clears and wait out the teardown
+    bsp_tb_top.u_sb.set_bme(func, 0);
+    tb_note($sformatf("f%0d lost bus mastering with the restart waiting", func));
+    stop = cycle + 40_000;
+    do begin
+      wait_cycles(64);
+      reg_read(func, 0, int'(bsp_dpi_queue_reg(0, QStatus)), 4, data, status);
+    end while ((status != StatusOk || bsp_dpi_queue_busy(32'(data)) != 0) && cycle < stop);
+    wait_cycles(2000);
+
+    // Expect the queue still halted with its first ERROR and a single halt fault
+    read_queue_status(func, 0, data);
+    tb_note($sformatf("f%0d q0 status %h after BUSY cleared", func, data));
+    if (bsp_dpi_queue_busy(32'(data)) != 0) tb_error("BUSY never cleared");
+    expect_halt(func, 0, ST_APERTURE);
+`ifdef BSP_REF_MODEL
+    if (ref_model != null && !ref_model.queue_error_allowed(func, 0, int'(ST_APERTURE)))
+      tb_error("model rules out the earlier ERROR after the bus-master clear");
+`endif
+    check_faults();
+    foreach (faults_seen[i])
+      if (faults_seen[i].func == func && faults_seen[i].queue == 0 &&
+          faults_seen[i].kind == int'(FK_QUEUE_HALT))
+        halts++;
+    if (halts != 1)
+      tb_error($sformatf("%0d FK_QUEUE_HALT entries for f%0d q0, expected only the failing one's",
+                         halts, func));
+    if (copies[1].recorded) tb_error("the discarded descriptor got a record");
+    expect_head(func, 0, 1);
+
+    // Set bus mastering again, restart and run from QR_HEAD
+    bsp_tb_top.u_sb.set_bme(func, 1);
+    wait_cycles(16);
+    restart_queue(func, 0);
+    wait_records(60_000);
+    expect_head(func, 0, 2);
+    check_all();
+  endtask
+
   `BSP_TEST("test_fault_storm_share", test_fault_storm_share)
+  `BSP_TEST("test_walk_waits_for_pf_master", test_walk_waits_for_pf_master)
+  `BSP_TEST("test_bme_clear_cancels_waiting_restart", test_bme_clear_cancels_waiting_restart)

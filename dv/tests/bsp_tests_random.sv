@@ -75,6 +75,14 @@
 `endif
   endfunction
 
+  function automatic int mix_messages_owed();
+`ifdef BSP_REF_MODEL
+    return ref_model.mixed_messages_owed();
+`else
+    return 0;
+`endif
+  endfunction
+
   function automatic int mix_owed(int func, int queue);
 `ifdef BSP_REF_MODEL
     return ref_model.mixed_records_owed(func, queue);
@@ -538,17 +546,35 @@
     return text;
   endfunction
 
+  // Count the host payload bytes of the functions that still owe records
+  function automatic longint unsigned mix_owing_bytes();
+    longint unsigned total = 0;
+    for (int f = 0; f < mix_funcs; f++) begin
+      int owed = 0;
+      if (mix_state[f] == MIX_GONE) continue;
+      for (int q = 0; q < mix_queue_count[f]; q++) owed += mix_owed(f, q);
+      if (owed == 0) continue;
+      if (bsp_tb_top.u_host.read_total.exists(f)) total += bsp_tb_top.u_host.read_total[f];
+      if (bsp_tb_top.u_host.write_total.exists(f)) total += bsp_tb_top.u_host.write_total[f];
+    end
+    return total;
+  endfunction
+
   // Wait for every required record, restarting queues halted by an error once their failing
-  // record is in, and end the test when nothing moves for too long
+  // record is in, and end the test when nothing moves for too long. Payload bytes of a function
+  // that owes records count as progress, because a tag or line MAX near its floor lets one long
+  // copy read for longer than the stall limit without a record.
   task automatic mix_settle(input int round);
     longint unsigned progress_at = cycle;
     int seen = record_log.size();
+    longint unsigned moved = mix_owing_bytes();
     forever begin
       int owed = 0;
       int halted = 0;
       wait_cycles(64);
-      if (record_log.size() != seen) begin
+      if (record_log.size() != seen || mix_owing_bytes() != moved) begin
         seen = record_log.size();
+        moved = mix_owing_bytes();
         progress_at = cycle;
       end
       for (int f = 0; f < mix_funcs; f++) begin
@@ -622,6 +648,7 @@
   task automatic mix_final_checks();
     longint unsigned data;
     int status;
+    longint unsigned unmasked_at;
     wait_cycles(3000);
     mix_check_pba("before the last unmask");
     for (int f = 0; f < mix_funcs; f++) begin
@@ -636,7 +663,14 @@
         bsp_tb_top.u_sb.set_msix(f, 1, 0);
       end
     end
+    unmasked_at = cycle;
+
+    // Wait for the messages of the pending bits. Each address may need a three-level table walk
+    // that waits for a walker, so the last message can come more than 3,000 cycles later
     wait_cycles(3000);
+    while (mix_messages_owed() > 0 && cycle < unmasked_at + MixStallLimit) wait_cycles(256);
+    tb_note($sformatf("%0d messages owed %0d cycles after the last unmask", mix_messages_owed(),
+                      cycle - unmasked_at));
 
     // Every written invalidation command completes
     mix_wait_invalidations(40_000);
