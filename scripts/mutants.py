@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver", "result"]
 UNITS = ["regs", "queue", "xlat", "sched", "cpl", "wr", "msix", "func"]
 COPY_PARTS = ["rtl", "dv", "sw"]
 ELABORATE = "slang -q -f rtl/bsp_ep.f --top bsp_ep"
@@ -151,6 +151,7 @@ def read_table(text=None):
     table = list(csv.DictReader(rows, delimiter="\t"))
     for row in table:
         row["waiver"] = row.get("waiver") or ""
+        row["result"] = row.get("result") or ""
     return table
 
 
@@ -238,7 +239,7 @@ def cmd_draw(args):
     next_id = max([int(r["id"]) for r in rows + earlier], default=0) + 1
     for path, number, kind, old, new in draw(args.count, args.seed, rows):
         rows.append({"id": next_id, "file": path, "line": number, "kind": kind, "old": old, "new": new,
-                     "test": UNIT_TESTS.get(unit_of(path), TOP_TEST), "waiver": ""})
+                     "test": UNIT_TESTS.get(unit_of(path), TOP_TEST), "waiver": "", "result": ""})
         print(f"mutants: drew {next_id} {path}:{number} ({kind})")
         next_id += 1
     write_table(rows)
@@ -478,6 +479,17 @@ def cmd_run(args):
             print(report(row, status, reason), flush=True)
 
     print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['errors']} errors", flush=True)
+
+    # Write each run row's outcome into the table, reread in case it changed meanwhile
+    if args.record:
+        words = {"killed": "killed", "passed": "survived"}
+        table = read_table()
+        for row in table:
+            if row["id"] in results:
+                status, reason = results[row["id"]]
+                row["result"] = words.get(status, f"error, {reason}")
+        write_table(table)
+        print(f"mutants: recorded {len(results)} results in {os.path.relpath(TABLE, ROOT)}", flush=True)
     return 1 if failing or not rows else 0
 
 
@@ -504,8 +516,9 @@ def cmd_equiv(args):
                 handle.write(listing.replace("${BSP_ROOT}", root))
             sections.append(f"[{side}]\nread_slang -DSYNTHESIS -DBSP_SMALL -f {side}.f --top {module}\n"
                             f"prep -top {module}\nmemory_map\n")
+        # Use the sby strategy, because the sat strategy calls a changed reset value equivalent
         with open(os.path.join(work, "equiv.eqy"), "w") as handle:
-            handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+            handle.write("\n".join(sections) + "\n[strategy sby]\nuse sby\ndepth 5\nengine smtbmc\n")
 
         # Run eqy, two jobs
         print(f"mutants: eqy on {module} for row {row['id']}", flush=True)
@@ -537,6 +550,7 @@ def main():
     run_parser.add_argument("--build-timeout", type=int, default=3600)
     run_parser.add_argument("--run-timeout", type=int, default=600)
     run_parser.add_argument("--keep", action="store_true", help="keep each copy's build folder")
+    run_parser.add_argument("--record", action="store_true", help="write each row's outcome into the table")
     run_parser.add_argument("--jobs", type=int, default=1, help="rows built and run at once, two cores each")
     run_parser.add_argument("--slot", default=os.environ.get("BSP_BUILD_SLOT", ""),
                             help="command that wraps every top-level testbench build")
