@@ -125,15 +125,15 @@ Each row is a fault found in the plan by working a concrete case through it, wit
    * - S4
      - Eight walkers, each fetching a single 8-byte entry per round trip, give about eight new 4 KiB leaves per 1,090 cycles, far below the 4 KiB copy rate of 64 functions in both directions.
      - high
-     - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with up to eight neighbouring leaves, so one walk serves 32 KiB of a sequential copy.
+     - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with the needed leaf and the three after it, so one walk serves 16 KiB of a sequential copy. A leaf waiting for its first use is replaced only after every used leaf of its set. At the specified 1,024 entries the walkers still limit the rate.
      - ``test_throughput_translation_misses``
-     - fails (32.5% H2D, 26.9% D2H), known issue
+     - fails (52.4% H2D, 52.6% D2H), known issue
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high
      - Per-function state is held behind valid bits in flops and cleared by a one-cycle scrub pulse, so any number of functions scrub at once.
      - ``test_flr_several_vfs`` (FLR done within 600 cycles for each)
-     - passes (150 cycles)
+     - passes (146 cycles)
    * - T1
      - The completion drain was one in-order job queue, and a job of a function in teardown was cancelled only at its head. With other functions' lines ahead of it and AXI write backpressure, FLR done came 793 cycles after the VF's last completion.
      - high

@@ -571,7 +571,7 @@ Program the controller's MSI-X capability of every function with a table of 16 e
 Device port
 ===========
 
-The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. Any response other than OKAY is an error.
+The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. Any response other than OKAY is an error.
 
 An access of function f is an offset into f's aperture, and the AXI address is the aperture base plus the offset. Every burst must lie wholly inside the aperture, that is, every byte it touches has an offset below the aperture size, and the check is made per burst against the aperture as it stands when the burst is issued. A burst that fails the check is not issued. Each copy request maps to one burst, or to two where its device range crosses a 4 KiB boundary.
 
@@ -1133,13 +1133,13 @@ A function in translate mode has three levels of tables in host memory. Each tab
 
 The physical address is the leaf's address plus the IOVA bits below the leaf size. A 2 MiB leaf must have ppn bits [8:0] zero and a 1 GiB leaf ppn bits [17:0] zero. Permission bits of a non-leaf entry are ignored. A lookup faults when the IOVA is 2^39 or above, an entry on the path is not valid, has a reserved bit set or is a misaligned leaf, the leaf lacks the permission needed, or a table read fails.
 
-Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off, a lookup that needs a table read faults.
+Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off or the PF is in teardown, a lookup that needs a table read waits, as described under Fault kinds.
 
-The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. When a level 0 read returns, every valid leaf among its eight entries is placed in the 4 KiB cache, so a copy that moves through consecutive pages needs one table read for every 32 KiB. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
+The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, which can also take any other free walker, so a message never waits for a walker behind the table reads of copies. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
 
 No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 
-The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a leaf that has been used once, else into an entry not used yet, else into any way. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB regions it overlaps.
+The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a used leaf that has not been used again since the set last aged, else into any used leaf, and only last into an entry still waiting for its first use. A fill that has to replace a recently used leaf ages the set, and an entry that stays unused through two ages is then replaced like a used leaf. A hit on a pointer does not count as a use, so a pointer stays as long as the walks in its region keep finding it. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB regions it overlaps.
 
 In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. After reset a function translates with MF_XLAT_ROOT at 0, so you must program the root or set BYPASS before the function's first copy.
 
@@ -1153,7 +1153,7 @@ Queue operation
 
 You set a queue up with QR_DESC_BASE, QR_CPL_BASE and QR_CTRL (ENABLE, LOG2_SIZE, VECTOR), then write descriptors into the ring and write the new tail to the queue's doorbell. The ring positions from the block's fetch position up to the tail, less one and modulo the ring size, hold new descriptors, so a ring of 2^n entries holds at most 2^n - 1 outstanding descriptors. A doorbell must never move the tail back over descriptors already handed over, and you should change QR_DESC_BASE, QR_CPL_BASE or LOG2_SIZE only while the queue is disabled and BUSY is clear.
 
-The block reads descriptors through the function's translation with read permission, in reads of 32 to 256 bytes that start on a descriptor boundary. A fetch never crosses a 256-byte host boundary or the end of the ring and is never longer than the function's MRRS. A function has at most 4 fetches outstanding and holds at most 64 descriptors at once, and every function is guaranteed room for 4. The block may read a ring position more than once, for example after a restart.
+The block reads descriptors through the function's translation with read permission, in reads of 32 to 256 bytes that start on a descriptor boundary. A fetch never crosses a 256-byte host boundary or the end of the ring and is never longer than the function's MRRS. A function has at most 4 fetches outstanding and holds at most 64 descriptors at once, and every function is guaranteed room for 4. The remaining 256 slots are divided evenly between the functions that hold or are fetching descriptors, so with all 64 functions busy each can hold 8. A function that holds more than its part when others start keeps those descriptors and fetches again only when it is below its part. The block may read a ring position more than once, for example after a restart.
 
 Each descriptor runs as one copy. Descriptors of one function and direction start in queue order, and the H2D and D2H descriptors of one function run side by side, even from one queue. When a descriptor is done, its record is written through the translation with write permission. An H2D descriptor is done when every AXI write response of its requests has returned. A D2H descriptor is done when every one of its write TLPs has been accepted on RQ. A write TLP counts as accepted when its header is, and its payload may still be on the data channel. Because the controller keeps PCIe ordering, a read issued after that header still sees the written bytes. Records of one queue are written in ring order, and after a record's header has been accepted on RQ, the queue's vector gets an MSI-X event if the descriptor's irq bit is set. QR_HEAD advances past a descriptor when its record header is accepted.
 
@@ -1299,7 +1299,7 @@ Table reads are the PF's own requests. While the PF has no bus mastering or is i
 Descriptor errors
 -----------------
 
-When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. If several requests fail, the record carries the status of one of them. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
+When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. If several requests fail, the record carries the status of one of them. An H2D request whose read fails issues no AXI write, so it never raises FK_AXI_WR. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
 
 .. list-table:: Error cases
    :header-rows: 1
@@ -1370,6 +1370,8 @@ A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after 
 To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 
 Bus-master clear halts every enabled queue of the function with ERROR ST_GATE_DROP and one FK_QUEUE_HALT each. Its records cannot be written, so QR_HEAD stays after the last descriptor that got one.
+
+A queue that is already halted when bus mastering is cleared keeps its ERROR and logs no FK_QUEUE_HALT. A restart that is still waiting for BUSY at that moment is cancelled, and so is a RESTART written in the same cycle, so the queue stays halted with its earlier ERROR. You restart such a queue once bus mastering is set again.
 
 MSI-X
 =====

@@ -57,96 +57,135 @@ mutants of bsp_cpl, bsp_sched and bsp_xlat beside it.
 
 ## Measured results
 
-Figures come from the top-level tests that `make test` runs (seed 1), with the host model answering after 600 cycles and
-returning at most 15 completion beats in 16, MPS 256 and MRRS 512. A figure that misses its target is also in the
-known-issues list below.
+Figures come from the top-level tests that `make test` runs (seed 1, random initial state), with the host model
+answering after 600 cycles and returning at most 15 completion beats in 16, MPS 256 and MRRS 512. A figure that
+misses its target is also in the known-issues list below.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
+| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.1% | `test_throughput_both_directions` |
 | D2H rate, same run | at least 90% | 93.6% | `test_throughput_both_directions` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.4% D2H | `test_throughput_weight_one` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 31.5% H2D, 27.1% D2H (misses) | `test_throughput_translation_misses` |
-| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.7% D2H | `test_throughput_weight_one` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 52.4% H2D, 52.6% D2H (misses) | `test_throughput_translation_misses` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.5% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
-| Write share, same, D2H only | within 5% | 2.02% worst deviation | `test_fairness_writes` |
+| Write share, same, D2H only | within 5% | 2.08% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.06%, writes 18.88% (misses) | `test_fairness_mixed` |
 | Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.38%, writes 100.00% (misses) | `test_fairness_sliding_windows` |
-| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,391 and 1,389 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,491 and 1,399 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 53 cycles | `test_flr_behind_other_drain` |
-| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.6% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
-| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.8%, writes 57.8% (misses) | `test_flr_share` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.3% to 100% | `test_fault_storm_share` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.7% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.8%, writes 98.7% | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.8% | `test_fault_storm_share` |
 
-Synthesis (`make synth`) has not produced a full-size netlist. The second attempt, on the tree with bsp_msix_msg,
-bsp_queue_flags, bsp_queue_track and bsp_sched_quota restructured, was still in ABC after 175 minutes, 55 of them on
-bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same configuration and constraints,
-bsp_queue_track (45,495 cells) has +396 ps, bsp_queue_flags (93,789) +656 ps, bsp_sched_quota (39,984) +359 ps,
-bsp_xlat (204,226) +74 ps, bsp_func (85,924) +162 ps, bsp_wr (68,411) +534 ps and bsp_regs (12,701) +594 ps of setup
-slack at the slow corner before placement, and bsp_msix (86,296) misses by 438 ps. The details are in
-`doc/synthesis.rst`.
+Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
+55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
+configuration and constraints, bsp_queue_track (45,495 cells) has +396 ps, bsp_queue_flags (93,789) +656 ps,
+bsp_sched_quota (39,984) +359 ps, bsp_xlat (204,226) +74 ps, bsp_func (85,924) +162 ps, bsp_wr (68,411) +534 ps and
+bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement, and bsp_msix (92,318) misses by 96 ps
+on paths from its event port. These unit figures come from trees before the last changes to bsp_wr, bsp_xlat and
+bsp_queue_slots, which were not synthesized again. The details are in `doc/synthesis.rst`.
 
 ## Verification
 
 The top-level testbench (dv/tb, dv/tests) drives bsp_ep through bus-functional models of the controller's streams,
 the sideband and an AXI4 memory with random backpressure. The host model splits completions at the 64-byte RCB,
-reorders them across tags and injects UR, CA, poison and drops. A transaction-level reference model
-(dv/model/bsp_ref_pkg.sv), written from `doc/interface.rst`, predicts memory bytes, records, interrupts and faults.
-bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches (dv/unit). Assertions are on in every run, and the
-concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound into the top-level testbench.
+reorders them across tags, keeps PCIe ordering between posted writes and later reads, and injects UR, CA, poison and
+drops. A transaction-level reference model (dv/model/bsp_ref_pkg.sv), written from `doc/interface.rst`, predicts
+memory bytes, records, interrupts, faults and FLR done. bsp_cpl, bsp_sched and bsp_xlat also have unit testbenches
+(dv/unit). Assertions are on in every run, and the concurrent SVA forms of the formal properties
+(formal/sby/sva.f) are bound into the top-level testbench.
 
 | Check | Command | In CI | Result |
 | --- | --- | --- | --- |
 | Lint, full and reduced size | `make lint` | yes | clean |
 | Elaboration | `make elab` | yes | clean |
-| Unit and top-level tests | `make test` | yes | all pass except the known issues below |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.8% of lines, 97.1% of branches, 7 of 9 cover points (two listed as known issues in dv/coverage_known_misses.txt) |
+| Unit and top-level tests | `make test` | yes | 128 passed, and the 3 listed known issues fail |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.7% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
 | SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all pass (depths in formal/sby/README.rst) |
-| Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | the 12 rows of these units all killed; of the other 18 rows, 11 were killed (row 15 by hand) and rows 6 and 25 survived on an earlier tree, and rows 32 and 34 to 37 have not been run |
+| Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
+| Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
 | Mixed random traffic, 100 more seeds | `make random` | no | see below |
 | Synthesis | `make synth` | no | see above |
 
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
-by the seed, so state that is not reset shows up as a failure. It runs the listed tests in four shards beside the
-unit testbenches and the CI proofs.
+by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
+longest first by the times in dv/tests/times.txt, beside the unit testbenches and the CI proofs. In the CI run of
+this tree on the shared 8-core machine, the testbench build took 1,452 s and the top-level tests 501 s
+(3,878 s of test time in all). Each PASS or FAIL line gives the test's wall time, and the run keeps the times in
+the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
-backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). The last run of these seeds
-covered 101 to 120 only, with the binary of the CI build of this tree: 16 passed and 4 failed (101, 102, 103 and 106,
-see the known issues). Seeds 121 to 200 have not been run on it.
+backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). No long run has been made on this
+tree. The last runs, on earlier trees, covered seeds 101 to 137:
+
+| Seeds | Tree | Passed | Failed, and what became of it |
+| --- | --- | --- | --- |
+| 101 to 120 | before the fixes below | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
+| 121 to 137 | before the fixes below | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, , a cause that later trees no longer show and that is listed below), 136 (AXI read after teardown began, fixed in bsp_wr) |
+
+Seeds 101 to 137 were run again only where named in the fixes (101, 102, 103, 106, 121, 123, 126 to 128, 132, 135
+and 136 pass on their fixed trees). Seeds 138 to 200 have not been run.
+
+### Mutants
+
+The planted faults in dv/mutants.tsv are deliberate test bugs that show whether the tests notice a broken design.
+Each row changes one line of one unit, gives the old and new text, and names the test that must catch the change.
+`make mutants` copies rtl, dv and sw for every row, plants the fault in the copy, builds that copy's testbench and
+runs the named test, so the product RTL never contains a fault. A FAIL line, a failed assertion or the testbench's
+cycle watchdog counts as a kill. A build error or a wall-clock time-out is an error and never a kill. Add `--record`
+to `scripts/mutants.py run` to write each outcome into the table's result column.
+
+| Rows | Units | Result |
+| --- | --- | --- |
+| 7, 16, 19, 21, 24, 26 to 31, 33 | bsp_cpl, bsp_sched, bsp_xlat | all 12 killed by the unit testbenches, in CI |
+| 4, 6, 25, 32, 34, 36, 37 | bsp_func, bsp_wr, bsp_msix, bsp_queue | killed by their named tests, run by hand |
+| 35 | bsp_queue_handoff | waived as equivalent (the reason is in the table) |
+| 1, 2, 3, 8, 12, 13, 15, 17, 18, 23 | bsp_regs, bsp_queue, bsp_msix, bsp_func | killed on an earlier tree, not run since |
+
+Row 4 is killed only because Verilator writes past the end of an array for an out-of-range index. In the language the
+write is ignored, so the fault is equivalent in RTL terms. The rows outside bsp_cpl, bsp_sched and bsp_xlat are left
+out of CI, because each needs its own top-level testbench build. With `TB_OPT=-O0` on the shared machine, a clean
+build took 621 s, and rows took 104 s to 459 s to build (ccache reuse depends on the line) and up to 127 s to run.
+Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- Writes miss their weighted shares when reads and writes run together (`test_fairness_mixed`, 99.92% in the worst
-  window; `test_fairness_sliding_windows`, 100.00%), and during one VF's FLR other functions keep only 57.8% of their
-  write share (`test_flr_share`). Each queue now holds only its part of its function's slots, and the last 32 shared
-  slots are kept for queues below their part, but the shared slots are still not divided between functions, so
-  functions that take many early keep them and other functions' D2H queues run dry. Reads stay within 2.4%, and
-  writes alone pass (`test_fairness_writes`). After three attempts the write share target is listed here as missed.
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 31.5% H2D and 27.1% D2H
-  (`test_throughput_translation_misses`). The 1,024-entry leaf cache holds the leaf groups of 128 copies beside the
-  table pointers and ring pages, so groups are evicted before their copy reaches them and the eight walkers saturate.
-- Table reads that run to the completion timeout can hold every walker, and an MSI-X lookup has no walker of its own,
-  so a message that needs a walk can be sent thousands of cycles late. A message slot waiting for its translation has
-  no time limit.
-- The mixed random test fails on four of the seeds 101 to 120 that CI does not run, none analysed yet. Seed 101
-  stalls with three records of f7 queue 0 owed for 60,000 cycles and no queue halted. Seed 102 misses an MSI-X
-  message of f16 (see the walker item above). Seed 103 finds the FK_AXI_WR bit missing from f4's fault status. Seed 106
-  sees f19 start an AXI write burst after its teardown began, which the specification forbids.
+- Writes miss their weighted shares when reads and writes run together, by 18.88% in the worst aligned window
+  (`test_fairness_mixed`) and by 100.00% over the sliding windows (`test_fairness_sliding_windows`), while reads stay
+  within 2.4% and writes alone pass. The shared descriptor slots are divided evenly between the functions that hold
+  slots, but that count rises only as fetches go out, so the first functions to fetch take more than their part and
+  keep it while their copies drain.
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 52.4% H2D and 52.6% D2H
+  (`test_throughput_translation_misses`). The table walks set the rate. In the measured window of 65,536 cycles the
+  seven walkers open to copies made 736 table reads, about all they can at the host model's latency, and 1,075 pages
+  were moved, where 90% in both directions needs about 1,840. A level 0 read places the needed leaf and the next
+  three, the best of the fills tried at 1,024 entries. The 530 level 0 reads are still twice the one per four pages
+  that a sequential copy needs. How many come from groups replaced before their copy reaches them, and how many from
+  a lookup starting a second read of a group already being read (a lookup joins a walk only for its own page), has not
+  been measured. A cache of 2,048 entries, beyond the specified size, reached 90.1% and 93.4%.
+- One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
+  Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
+  unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
+  cycles after the unmask.
+- A torn-down function's translation request that waits in front of the lookup while every lookup slot is full
+  keeps the function's scheduler busy, so FLR done can wait on other functions' table walks (1,417 cycles after the
+  request in seed 135 on an earlier tree).
+  Requests of all functions for one direction share a FIFO in front of the lookup, so one function's request that
+  waits for a lookup slot delays the others.
+- In bsp_cpl, a torn-down function's job whose first burst has gone out keeps its lines in the W queue behind other
+  functions' W beats, so a stalled subordinate can hold them, although the specification says that other functions'
+  data never holds a torn-down function's lines.
 - Two cover points are not reached by any test (dv/coverage_known_misses.txt).
-- Planted faults 6 (bsp_wr staging count reset) and 25 (bsp_msix_table vector control) survive their tests, which
-  never overflow the D2H staging or make a masking vector-control write the first write to an entry. Rows 32 and 34
-  to 37 and the rows outside bsp_cpl, bsp_sched and bsp_xlat are not part of CI yet.
-- The specification says in one place that a lookup needing a table read faults while the PF's bus mastering is off,
-  and in another that table reads wait. The reference model faults. No test exercises the case.
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
-  minutes, 55 of them on bsp_queue_state (bsp_msix_msg took 1 minute, 52 in the first attempt), so the run misses its
-  hour. bsp_msix misses timing alone by 438 ps on table read paths from its register port and by 107 ps on the event
-  scan path, which is not pipelined yet.
+  minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
+  from its event port into the message slots. The AXI AR and AW valid outputs now depend on a lookup of the
+  function's teardown bit, and that path has not been timed.
 - A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
-  the link rate (34.3% reads, 30.6% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
+  the link rate (34.0% reads, 30.0% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
