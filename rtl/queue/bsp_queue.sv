@@ -127,6 +127,7 @@ module bsp_queue
   // Faults and holdings
   logic desc_fault_valid, desc_fault_pending, desc_fault_pop, desc_fault_room;
   fault_t desc_fault, desc_fault_head;
+  func_mask_t func_work;
   func_mask_t fetch_busy, slot_busy, record_busy, fetch_old_busy, record_old_busy;
   logic init_done_q;
 
@@ -167,6 +168,7 @@ module bsp_queue
       .first_o         (first),
       .first_set_o     (first_set),
       .halted_o        (halted),
+      .work_o          (func_work),
       .fault_valid_o   (state_fault_valid),
       .fault_o         (state_fault)
   );
@@ -186,7 +188,8 @@ module bsp_queue
       .alloc_take_i     (alloc_take),
       .avail_o          (slot_avail),
       .allow_o          (slot_allow),
-      .busy_o           (slot_busy)
+      .busy_o           (slot_busy),
+      .work_i           (func_work)
   );
 
   bsp_queue_fetch u_fetch (

@@ -26,7 +26,10 @@ module bsp_queue_slots
     // Room per function
     output logic       [NumFunc-1:0][DescCountW-1:0] avail_o,
     output logic       [NumFunc-1:0][SlotCountW-1:0] allow_o,
-    output func_mask_t                               busy_o
+    output func_mask_t                               busy_o,
+
+    // Functions with queued or held work
+    input func_mask_t work_i
 );
 
   localparam int unsigned GroupW = (NumSlot < 64) ? NumSlot : 64;
@@ -38,6 +41,10 @@ module bsp_queue_slots
   localparam int unsigned SlotReserve = SlotShared / 8;
   localparam int unsigned BusyW = $clog2(NumFunc + 1);
   localparam int unsigned AllowW = SharedW + 1;
+  localparam int unsigned CountGroupW = (NumFunc < 8) ? NumFunc : 8;
+  localparam int unsigned NumCountGroup = NumFunc / CountGroupW;
+  localparam int unsigned GroupCountW = $clog2(CountGroupW + 1);
+  localparam int unsigned ClimbW = 4;
 
   // Free bitmap and its per-group summary
   logic [NumSlot-1:0] free_q, free_d;
@@ -48,8 +55,12 @@ module bsp_queue_slots
   // Quota counters
   logic [NumFunc-1:0][SlotCountW-1:0] used_q;
   logic [SharedW-1:0] shared_q;
-  logic [BusyW-1:0] busy_count_q;
-  logic [SlotCountW-1:0] limit_q, limit_d;
+  func_mask_t working;
+  logic [NumCountGroup-1:0][GroupCountW-1:0] group_count_q;
+  logic [BusyW-1:0] busy_sum, busy_count_q, busy_last_q;
+  logic busy_rise_q;
+  logic [SlotCountW-1:0] target_q, limit_q;
+  logic [ClimbW-1:0] climb_q;
   logic unreserve_out_valid, free_out_valid, unreserve_pop, free_pop;
   quota_event_t unreserve_out, free_in, free_out;
   logic apply;
@@ -79,6 +90,7 @@ module bsp_queue_slots
   endfunction
 
   localparam logic [NumFunc:0][SlotCountW-1:0] LimitTable = limit_table();
+  localparam logic [SlotCountW-1:0] LimitFloor = LimitTable[NumFunc];
 
   // Update the free bitmap
   always_comb begin
@@ -178,24 +190,53 @@ module bsp_queue_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q <= '0;
+      used_q   <= '0;
       shared_q <= '0;
-      busy_count_q <= '0;
     end else if (apply) begin
       used_q[apply_func] <= used_new;
       shared_q <= shared_q + SharedW'(excess(used_new)) - SharedW'(excess(used_old));
-      busy_count_q <= busy_count_q + BusyW'(used_new != '0) - BusyW'(used_old != '0);
     end
   end
 
-  // Divide the shared slots evenly between functions holding slots
-  // A function above a lowered limit keeps its slots until they retire and takes no more, so
-  // the limits sum to the pool again as its copies finish.
-  assign limit_d = LimitTable[busy_count_q];
+  // Count functions with work
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) working[f] = work_i[f] || used_q[f] != '0;
+    busy_sum = '0;
+    for (int g = 0; g < NumCountGroup; g++) busy_sum = busy_sum + BusyW'(group_count_q[g]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) limit_q <= SlotCountW'(SlotMaxPerFunc);
-    else limit_q <= limit_d;
+    if (!rst_ni) begin
+      group_count_q <= '0;
+      busy_count_q  <= '0;
+      busy_last_q   <= '0;
+    end else begin
+      for (int g = 0; g < NumCountGroup; g++) begin
+        group_count_q[g] <= GroupCountW'($countones(working[g*CountGroupW+:CountGroupW]));
+      end
+      busy_count_q <= busy_sum;
+      busy_last_q  <= busy_count_q;
+    end
+  end
+
+  // Divide the shared slots evenly between functions with work
+  // A function above a lowered limit keeps its slots until they retire and takes no more. When
+  // more functions start work, the limit falls to the all-busy value and climbs back one slot
+  // every 16 cycles, so functions that ring first cannot fill the pool before the rest ring.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_rise_q <= 1'b0;
+      target_q <= LimitFloor;
+      limit_q <= LimitFloor;
+      climb_q <= '0;
+    end else begin
+      busy_rise_q <= busy_count_q > busy_last_q;
+      target_q <= LimitTable[busy_count_q];
+      climb_q <= climb_q + 1'b1;
+      if (busy_rise_q) limit_q <= LimitFloor;
+      else if (target_q < limit_q) limit_q <= target_q;
+      else if (target_q > limit_q && climb_q == '0) limit_q <= limit_q + 1'b1;
+    end
   end
 
   // Work out how many more slots each function may reserve
@@ -255,13 +296,11 @@ module bsp_queue_slots
   `BSP_ASSERT(SlotNoUnderflow, apply && !apply_add |-> used_old >= SlotCountW'(apply_count))
   `BSP_ASSERT(SlotUnreserveRoom, unreserve_valid_i |-> unreserve_room)
   `BSP_ASSERT(SlotFreeRoom, free_valid_i |-> free_room)
-  logic [NumFunc-1:0] holding;
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
-    assign holding[f] = used_q[f] != '0;
     `BSP_ASSERT(SlotAllowBound, allow_o[f] <= SlotCountW'(SlotMaxPerFunc))
   end
-  `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones(holding))
-  `BSP_ASSERT(SlotLimitBound, limit_q >= SlotCountW'(SlotMinPerFunc))
+  `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones($past(working, 2)))
+  `BSP_ASSERT(SlotLimitBound, limit_q >= LimitFloor && limit_q <= SlotCountW'(SlotMaxPerFunc))
 `endif
 
 endmodule

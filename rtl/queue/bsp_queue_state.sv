@@ -41,17 +41,18 @@ module bsp_queue_state
     input  slot_t    alloc_slot_i,
 
     // Retirement
-    input  logic                    ret_valid_i,
-    output logic                    ret_ready_o,
-    input  ret_op_t                 ret_i,
-    output logic                    ret_done_o,
-    output ret_rsp_t                ret_rsp_o,
-    output logic                    free_valid_o,
-    output slot_t                   free_slot_o,
-    output func_t                   free_func_o,
-    output logic     [ NumSlot-1:0] first_o,
-    output logic                    first_set_o,
-    output logic     [NumQueue-1:0] halted_o,
+    input  logic                      ret_valid_i,
+    output logic                      ret_ready_o,
+    input  ret_op_t                   ret_i,
+    output logic                      ret_done_o,
+    output ret_rsp_t                  ret_rsp_o,
+    output logic                      free_valid_o,
+    output slot_t                     free_slot_o,
+    output func_t                     free_func_o,
+    output logic       [ NumSlot-1:0] first_o,
+    output logic                      first_set_o,
+    output logic       [NumQueue-1:0] halted_o,
+    output func_mask_t                work_o,
 
     // Register and halt faults
     output logic   [1:0] fault_valid_o,
@@ -123,8 +124,8 @@ module bsp_queue_state
   logic [1:0] fetch_cooldown_q;
   logic pick_valid, pick_taken;
   qid_t pick_qid;
-  logic [NumQueue-1:0] eligible;
-  func_mask_t func_ok;
+  logic [NumQueue-1:0] eligible, active;
+  func_mask_t func_ok, func_held, func_ready, work_q;
   logic fetch_grant, restart_grant;
   logic restart_valid;
   qid_t restart_qid;
@@ -232,13 +233,30 @@ module bsp_queue_state
   always_comb begin
     eligible = enable & ~halted & ~stopped & pending & ~fetching;
     func_ok  = func_enabled_i & func_bme_i & ~func_teardown_i & fetch_room_i;
+    active   = eligible | fetching | nonempty;
   end
+
+  // Flag functions with work for the slot split
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      func_held[f] = |(fetching[f*QueuesPerFunc+:QueuesPerFunc]
+                       | nonempty[f*QueuesPerFunc+:QueuesPerFunc]);
+      func_ready[f] = |eligible[f*QueuesPerFunc+:QueuesPerFunc];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) work_q <= '0;
+    else work_q <= func_held | (func_ready & func_enabled_i & func_bme_i & ~func_teardown_i);
+  end
+
+  assign work_o = work_q;
 
   bsp_queue_pick u_pick (
       .clk_i,
       .rst_ni,
       .eligible_i(eligible),
-      .active_i  (eligible | fetching | nonempty),
+      .active_i  (active),
       .func_ok_i (func_ok),
       .allow_i   (fetch_allow_i),
       .valid_o   (pick_valid),
