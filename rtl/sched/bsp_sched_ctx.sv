@@ -353,6 +353,12 @@ module bsp_sched_ctx
           if (pending_q[f] && !rsp_here[f]) stale_q[f] <= 1'b1;
         end
 
+        // Mark the answer stale once teardown starts
+        // The lookup can hold the request while its slots are full, so teardown must not wait
+        // for the answer. The request stays pending until the answer arrives to keep a new
+        // request of this context off the same id.
+        if (teardown_i[f] && pending_q[f] && !rsp_here[f]) stale_q[f] <= 1'b1;
+
         // Scrub the function
         if (scrub_i[f]) begin
           active_q[f] <= 1'b0;
@@ -428,7 +434,7 @@ module bsp_sched_ctx
   // Report holdings of the old epoch and of any state
   always_comb begin
     old_busy_o = queued_old;
-    busy_o = active_q | staged_q | pending_q | busy_q | queued;
+    busy_o = active_q | staged_q | (pending_q & ~stale_q) | busy_q | queued;
     for (int unsigned f = 0; f < NumFunc; f++) begin
       if (leaf_valid_q[f] && (leaf_epoch_q[f] != epoch_i[f])) old_busy_o[f] = 1'b1;
     end

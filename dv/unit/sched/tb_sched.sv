@@ -1084,6 +1084,82 @@ module tb_sched;
     drain();
   endtask
 
+  // Tear down functions whose translation requests stay unanswered
+  task automatic test_teardown_xlat_held();
+    int waited;
+    u_tags.min_latency = 20;
+    u_tags.max_latency = 40;
+
+    // Hold answers of function 23 in the lookup
+    u_xlat.min_latency = 1500;
+    u_xlat.max_latency = 1500;
+    add_desc(23, 0, 64'h0000_0017_0000_0000, 48'h0, 8192, 1'b1);
+    add_desc(23, 1, 64'h0000_0017_1000_0000, 48'h0, 8192, 1'b1);
+    waited = 0;
+    while (u_xlat.pending.size() < 2 && waited < 200) begin
+      step();
+      waited++;
+    end
+    if (u_xlat.pending.size() < 2) fail("lookups of function 23 were not accepted");
+
+    // Hold requests of function 22 in front of the lookup
+    u_xlat.ready_pct = 0;
+    wait_cycles(2);
+    add_desc(22, 0, 64'h0000_0016_0000_0000, 48'h0, 8192, 1'b1);
+    add_desc(22, 1, 64'h0000_0016_1000_0000, 48'h0, 8192, 1'b1);
+    for (int s = 0; s < NumSlot; s++) if (slot_live[s] && slot_loose[s]) slot_vanish[s] = 1'b1;
+    waited = 0;
+    while ((feed_q[22].size() != 0 || feed_q[NumFunc+22].size() != 0) && waited < 200) begin
+      step();
+      waited++;
+    end
+    wait_cycles(40);
+    if (!func_busy[22] || !func_busy[23]) fail("functions 22 and 23 were idle before teardown");
+
+    // Tear down both and check that busy falls with every answer held
+    func_teardown[22] = 1'b1;
+    func_teardown[23] = 1'b1;
+    func_bme[22] = 1'b0;
+    func_bme[23] = 1'b0;
+    waited = 0;
+    while ((func_busy[22] || func_busy[23]) && waited < 600) begin
+      step();
+      waited++;
+    end
+    if (func_busy[22] || func_busy[23]) begin
+      fail("function stayed busy on an unanswered translation in teardown");
+    end else begin
+      $display("  busy fell %0d cycles into the teardown, %0d lookups held", waited,
+               u_xlat.pending.size());
+    end
+    if (!dut.u_rd_ctx.pending_q[22] || !dut.u_rd_ctx.pending_q[23])
+      fail("read contexts lost track of their requests before the answers");
+
+    // Set both up again while the old lookups are outstanding
+    func_scrub[22] <= #0.2 1'b1;
+    func_scrub[23] <= #0.2 1'b1;
+    step();
+    func_scrub[22] <= #0.2 1'b0;
+    func_scrub[23] <= #0.2 1'b0;
+    func_teardown[22] = 1'b0;
+    func_teardown[23] = 1'b0;
+    func_bme[22] = 1'b1;
+    func_bme[23] = 1'b1;
+    u_xlat.map_mode[22] = MAP_2M;
+    u_xlat.map_mode[23] = MAP_2M;
+    add_desc(22, 0, 64'h0000_0026_0000_0000, 48'h0, 4096);
+    add_desc(22, 1, 64'h0000_0026_1000_0000, 48'h0, 4096);
+    add_desc(23, 0, 64'h0000_0027_0000_0000, 48'h0, 4096);
+    add_desc(23, 1, 64'h0000_0027_1000_0000, 48'h0, 4096);
+    wait_cycles(100);
+
+    // Answer the old lookups after the new descriptors are in
+    u_xlat.min_latency = 2;
+    u_xlat.max_latency = 20;
+    u_xlat.ready_pct   = 100;
+    drain();
+  endtask
+
   task automatic test_gate_drop();
     int gate_faults;
     func_bme[21] = 1'b0;
@@ -1399,6 +1475,7 @@ module tb_sched;
       "copy_many",
       "epoch_flip",
       "teardown",
+      "teardown_xlat_held",
       "scrub",
       "quota_max",
       "quota_min",
@@ -1426,6 +1503,7 @@ module tb_sched;
       "xlat_retry": test_xlat_retry();
       "epoch_flip": test_epoch_flip();
       "teardown": test_teardown();
+      "teardown_xlat_held": test_teardown_xlat_held();
       "gate_drop": test_gate_drop();
       "scrub": test_scrub();
       "priority": test_priority();
