@@ -127,7 +127,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with the needed leaf and the three after it, so one walk serves 16 KiB of a sequential copy. A leaf waiting for its first use is replaced only after every used leaf of its set. At the specified 1,024 entries the walkers still limit the rate.
      - ``test_throughput_translation_misses``
-     - fails (52.4% H2D, 52.6% D2H), known issue
+     - fails (50.3% H2D, 47.0% D2H), known issue
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high

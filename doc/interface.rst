@@ -1153,7 +1153,7 @@ Queue operation
 
 You set a queue up with QR_DESC_BASE, QR_CPL_BASE and QR_CTRL (ENABLE, LOG2_SIZE, VECTOR), then write descriptors into the ring and write the new tail to the queue's doorbell. The ring positions from the block's fetch position up to the tail, less one and modulo the ring size, hold new descriptors, so a ring of 2^n entries holds at most 2^n - 1 outstanding descriptors. A doorbell must never move the tail back over descriptors already handed over, and you should change QR_DESC_BASE, QR_CPL_BASE or LOG2_SIZE only while the queue is disabled and BUSY is clear.
 
-The block reads descriptors through the function's translation with read permission, in reads of 32 to 256 bytes that start on a descriptor boundary. A fetch never crosses a 256-byte host boundary or the end of the ring and is never longer than the function's MRRS. A function has at most 4 fetches outstanding and holds at most 64 descriptors at once, and every function is guaranteed room for 4. The remaining 256 slots are divided evenly between the functions that hold or are fetching descriptors, so with all 64 functions busy each can hold 8. A function that holds more than its part when others start keeps those descriptors and fetches again only when it is below its part. The block may read a ring position more than once, for example after a restart.
+The block reads descriptors through the function's translation with read permission, in reads of 32 to 256 bytes that start on a descriptor boundary. A fetch never crosses a 256-byte host boundary or the end of the ring and is never longer than the function's MRRS. A function has at most 4 fetches outstanding and holds at most 64 descriptors at once, and every function is guaranteed room for 4. The remaining 256 slots are divided evenly between the functions that have work (a doorbell pending on an enabled queue, a fetch in flight or descriptors held), so with all 64 functions busy each can hold 8. When one more function starts work, every function's limit drops to 8 descriptors at once and then grows by one every 16 cycles toward 4 plus its even part, so functions that fetch first cannot take the slots of those that ring later. A function that holds more than its part keeps those descriptors and fetches again only when it is below its part. The block may read a ring position more than once, for example after a restart.
 
 Each descriptor runs as one copy. Descriptors of one function and direction start in queue order, and the H2D and D2H descriptors of one function run side by side, even from one queue. When a descriptor is done, its record is written through the translation with write permission. An H2D descriptor is done when every AXI write response of its requests has returned. A D2H descriptor is done when every one of its write TLPs has been accepted on RQ. A write TLP counts as accepted when its header is, and its payload may still be on the data channel. Because the controller keeps PCIe ordering, a read issued after that header still sees the written bytes. Records of one queue are written in ring order, and after a record's header has been accepted on RQ, the queue's vector gets an MSI-X event if the descriptor's irq bit is set. QR_HEAD advances past a descriptor when its record header is accepted.
 

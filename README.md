@@ -64,21 +64,21 @@ misses its target is also in the known-issues list below.
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.1% | `test_throughput_both_directions` |
-| D2H rate, same run | at least 90% | 93.6% | `test_throughput_both_directions` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.7% D2H | `test_throughput_weight_one` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 52.4% H2D, 52.6% D2H (misses) | `test_throughput_translation_misses` |
+| D2H rate, same run | at least 90% | 93.9% | `test_throughput_both_directions` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.8% D2H | `test_throughput_weight_one` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 50.3% H2D, 47.0% D2H (misses) | `test_throughput_translation_misses` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.5% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
-| Write share, same, D2H only | within 5% | 2.08% worst deviation | `test_fairness_writes` |
-| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.06%, writes 18.88% (misses) | `test_fairness_mixed` |
-| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.38%, writes 100.00% (misses) | `test_fairness_sliding_windows` |
+| Write share, same, D2H only | within 5% | 2.10% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.10%, writes 1.53% | `test_fairness_mixed` |
+| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.39%, writes 1.25% | `test_fairness_sliding_windows` |
 | 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,491 and 1,399 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 53 cycles | `test_flr_behind_other_drain` |
-| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.7% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
-| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.8%, writes 98.7% | `test_flr_share` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.8% | `test_fault_storm_share` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.8% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.5%, writes 98.6% | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
@@ -102,8 +102,8 @@ memory bytes, records, interrupts, faults and FLR done. bsp_cpl, bsp_sched and b
 | --- | --- | --- | --- |
 | Lint, full and reduced size | `make lint` | yes | clean |
 | Elaboration | `make elab` | yes | clean |
-| Unit and top-level tests | `make test` | yes | 128 passed, and the 3 listed known issues fail |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.7% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
+| Unit and top-level tests | `make test` | yes | 131 passed, and the 1 listed known issue fails |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.9% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
 | SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all pass (depths in formal/sby/README.rst) |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
@@ -115,23 +115,23 @@ memory bytes, records, interrupts, faults and FLR done. bsp_cpl, bsp_sched and b
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches and the CI proofs. In the CI run of
-this tree on the shared 8-core machine, the testbench build took 1,452 s and the top-level tests 501 s
-(3,878 s of test time in all). Each PASS or FAIL line gives the test's wall time, and the run keeps the times in
+this tree on the shared 8-core machine, the testbench build took 1,075 s and the top-level tests 596 s
+(4,642 s of test time in all). Each PASS or FAIL line gives the test's wall time, and the run keeps the times in
 the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
-backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). No long run has been made on this
-tree. The last runs, on earlier trees, covered seeds 101 to 137:
+backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). The last run, on the
+binary of the CI build of this tree, covered seeds 101 to 120, 138, 140, 152 and 158, and all 24 passed. Seeds
+121 to 137, 139, 141 to 151, 153 to 157 and 159 to 200 were not run on it.
+Earlier runs on earlier trees found these failures, each followed to its cause:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
-| 101 to 120 | before the fixes below | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
-| 121 to 137 | before the fixes below | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, , a cause that later trees no longer show and that is listed below), 136 (AXI read after teardown began, fixed in bsp_wr) |
-
-Seeds 101 to 137 were run again only where named in the fixes (101, 102, 103, 106, 121, 123, 126 to 128, 132, 135
-and 136 pass on their fixed trees). Seeds 138 to 200 have not been run.
+| 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
+| 121 to 137 | start of the last round of fixes | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, fixed in bsp_sched_ctx), 136 (AXI read after teardown began, fixed in bsp_wr) |
+| 138 to 164 | with every fix above except bsp_sched_ctx and the slot division | 23 | 138, 140, 152, 158 (FLR done 659 to 1,017 cycles after the last completion or request; all four pass on this tree) |
 
 ### Mutants
 
@@ -157,16 +157,11 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- Writes miss their weighted shares when reads and writes run together, by 18.88% in the worst aligned window
-  (`test_fairness_mixed`) and by 100.00% over the sliding windows (`test_fairness_sliding_windows`), while reads stay
-  within 2.4% and writes alone pass. The shared descriptor slots are divided evenly between the functions that hold
-  slots, but that count rises only as fetches go out, so the first functions to fetch take more than their part and
-  keep it while their copies drain.
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 52.4% H2D and 52.6% D2H
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 50.3% H2D and 47.0% D2H
   (`test_throughput_translation_misses`). The table walks set the rate. In the measured window of 65,536 cycles the
-  seven walkers open to copies made 736 table reads, about all they can at the host model's latency, and 1,075 pages
+  seven walkers open to copies made 738 table reads, about all they can at the host model's latency, and 996 pages
   were moved, where 90% in both directions needs about 1,840. A level 0 read places the needed leaf and the next
-  three, the best of the fills tried at 1,024 entries. The 530 level 0 reads are still twice the one per four pages
+  three, the best of the fills tried at 1,024 entries. The 520 level 0 reads are still twice the one per four pages
   that a sequential copy needs. How many come from groups replaced before their copy reaches them, and how many from
   a lookup starting a second read of a group already being read (a lookup joins a walk only for its own page), has not
   been measured. A cache of 2,048 entries, beyond the specified size, reached 90.1% and 93.4%.
@@ -174,9 +169,8 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
-- A torn-down function's translation request that waits in front of the lookup while every lookup slot is full
-  keeps the function's scheduler busy, so FLR done can wait on other functions' table walks (1,417 cycles after the
-  request in seed 135 on an earlier tree).
+- When a torn-down function's translation request is not answered, its scheduler context stays unusable until the
+  answer comes, so the function's first request after it is set up again can wait behind other functions' walks.
   Requests of all functions for one direction share a FIFO in front of the lookup, so one function's request that
   waits for a lookup slot delays the others.
 - In bsp_cpl, a torn-down function's job whose first burst has gone out keeps its lines in the W queue behind other
@@ -187,5 +181,9 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
   from its event port into the message slots. The AXI AR and AW valid outputs now depend on a lookup of the
   function's teardown bit, and that path has not been timed.
+- `.ci/run` took 39 minutes on the shared 8-core machine against the requirements' aim of ten: the coverage-instrumented
+  testbench build took 1,075 s and the top-level tests 596 s on one worker per core, with the CI proofs and the
+  planted faults of three units after them. The tests cannot finish sooner than the longest one
+  (`test_fairness_sliding_windows`, 445 s in that run).
 - A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
-  the link rate (34.0% reads, 30.0% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
+  the link rate (36.8% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
