@@ -4,7 +4,7 @@ Bowsprit endpoint interface
 
 The block is the function layer of a PCIe Gen5 x8 SR-IOV endpoint. It serves one physical function (function 0, the PF) and 63 virtual functions (functions 1 to 63). Every function has 16 DMA copy queues, its own I/O address translation, its own window (the aperture) into the accelerator's on-chip memory and a weighted share of read tags, completion buffer and link time. Toward the host the block sits on the four transaction-layer streams of a PCIe controller, which owns the link and all configuration space. Toward the device it is a 512-bit AXI4 manager. The PF driver sets every mode through the PF's management BAR, and each function's driver runs its own queues through its own function BAR.
 
-Figures are for the full-size build. A reduced build, selected by the ``BSP_SMALL`` define, shrinks the sizes in the package for proofs and layout only.
+Figures are for the full-size build. A reduced build, selected by the ``BSP_SMALL`` define, shrinks the sizes in the package for proofs and layout only. It has 4 functions with 2 queues each, 32 tags (2 for table reads, 4 for fetches and 26 for data), 64 lines, 32 descriptor slots, 2 walkers, 8 sets in the 4 KiB leaf cache, 8 entries in each of the large-leaf and table-pointer caches and 16 staging lines. Its queue blocks 2 to 15 and the management blocks of functions 4 to 63 are unmapped, and the MAX fields reset to 26 tags and 64 lines.
 
 ::
 
@@ -31,7 +31,7 @@ Clock and reset
 
 The block runs on one clock, ``clk_i``, at 480 MHz. The controller streams, the sideband and the AXI4 port are all synchronous to it, so there is no clock crossing inside the block.
 
-``rst_ni`` is an active-low asynchronous reset, released synchronously to ``clk_i``. While it is low, every valid output is low. After it rises, the block clears its queue state and other control RAMs, which takes about 1,100 cycles and never more than 2,048. Initialization ends in the cycle in which ``cq_ready_o`` first rises. Before then no port accepts a transfer (``cq_ready_o`` and ``rc_ready_o`` stay low), the block issues no request on RQ or AXI and it pulses no FLR done. A request presented in the first cycle after initialization ends must be accepted and served. The sideband inputs are sampled from reset on, but the controller must not request an FLR before initialization ends.
+``rst_ni`` is an active-low asynchronous reset, and it may rise at any time. While it is low, every valid output is low. Its release passes through a two-flop synchronizer (``bsp_rst_sync``), whose output falls with ``rst_ni`` and rises on the second rising edge of ``clk_i`` after ``rst_ni`` rises, and the rest of the block leaves reset there. Initialization ends in the cycle after that release, and never more than 2,048 cycles after ``rst_ni`` rises. It ends in the cycle in which ``cq_ready_o`` first rises. Before then no port accepts a transfer (``cq_ready_o`` and ``rc_ready_o`` stay low), the block issues no request on RQ or AXI and it pulses no FLR done. A request presented in the first cycle after initialization ends must be accepted and served. The sideband inputs are sampled from reset on, but the controller must not request an FLR before initialization ends.
 
 The block must be reset together with the controller's transaction layer, which discards every completion still pending. A reset of the block alone, with the transaction layer left running, is not supported. Tags are reusable at once after reset, so a late completion of a read issued before the reset could otherwise match a new read. There is no other clock domain and no partial reset.
 
@@ -477,7 +477,7 @@ The block applies CQ requests in arrival order, and a read returns the state aft
 Non-posted credits
 ------------------
 
-The block reserves CC space for every non-posted request it accepts, and it holds ``NpCredits`` (8) such reservations. ``cq_np_ok_o`` is high while a reservation is free. The controller may begin a non-posted TLP on CQ (its first beat accepted) only in a cycle in which ``cq_np_ok_o`` is high. While it is low the controller must hold non-posted requests back and keep passing posted requests, as PCIe ordering allows. A reservation is released when the last beat of its completion is accepted on CC. If a non-posted request is presented while ``cq_np_ok_o`` is low, the block holds ``cq_ready_o`` low until a reservation frees, which also holds back the posted requests behind it. This is how a doorbell never waits behind a stalled CC.
+The block reserves CC space for every non-posted request it accepts, and it holds ``NpCredits`` (8) such reservations. ``cq_np_ok_o`` is high while a reservation is free. The controller may begin a non-posted TLP on CQ (its first beat accepted) only in a cycle in which ``cq_np_ok_o`` is high. While it is low the controller must hold non-posted requests back and keep passing posted requests, as PCIe ordering allows. A reservation is released when the last beat of its completion is accepted on CC, and ``cq_np_ok_o`` rises in the next cycle. If a non-posted request is presented while ``cq_np_ok_o`` is low, the block holds ``cq_ready_o`` low until a reservation frees, which also holds back the posted requests behind it. This is how a doorbell never waits behind a stalled CC.
 
 CC
 --
@@ -533,7 +533,7 @@ The block sends these requests, each as a memory read (MRd) or memory write (MWr
      - 4 bytes
      - Translated, write permission
 
-Every header passes a gate before it reaches RQ. Its function must have bus mastering and must not be in teardown, and a translated request must carry a translation of its own function with the permission it needs. A header that fails is not sent, its payload is discarded, and FK_GATE_DROP is raised. The gate judges a header when it is offered. An offered header stays on RQ until it is accepted, so a header offered before its function lost bus mastering, entered teardown or left the enabled set can still be accepted after that change.
+Every header passes a gate before it reaches RQ. Its function must have bus mastering and must not be in teardown, and a translated request must carry a translation of its own function with the permission it needs. A header that fails is not sent, its payload is discarded, and FK_GATE_DROP is raised. The gate judges a header when it is offered, and it applies a sideband change to every header offered from the second cycle after the input changes. An offered header stays on RQ until it is accepted, so a header offered before its function lost bus mastering, entered teardown or left the enabled set can still be accepted after that change.
 
 RC
 --
@@ -543,7 +543,7 @@ A completion TLP is one or more beats from ``rc_sop_i`` to ``rc_eop_i``, with th
 Sideband and function state
 ===========================
 
-The block registers each sideband input once, and every rule below uses the registered value, one cycle after the input changes.
+The block registers each sideband input once, and every rule below uses the registered value, one cycle after the input changes. A CQ write accepted before a sideband input changes takes effect before the change. An event raised within a few cycles of a mask or enable change, the PF's invalidation and fault events included, may be handled under either state.
 
 .. list-table:: Function state
    :header-rows: 1
@@ -564,7 +564,7 @@ The block registers each sideband input once, and every rule below uses the regi
    * - Teardown
      - Starts on a rising edge of ``sb_flr_i[f]``, a falling edge of ``sb_bme_i[f]``, or VF f leaving the enabled set. An FLR of the PF tears down every function.
 
-``sb_flr_i[f]`` is edge-triggered. The controller may pulse it for one cycle or hold it until FLR done, and a new FLR needs a new rising edge. ``sb_flr_done_o[f]`` pulses for one cycle when the FLR of f has finished (see Function teardown). A VF FLR requested while the VF is not enabled still gets its FLR done.
+``sb_flr_i[f]`` is edge-triggered. The controller may pulse it for one cycle or hold it until FLR done, and a new FLR needs a new rising edge. A rising edge of ``sb_flr_i[f]`` during the FLR of f joins it, and one FLR done answers both. ``sb_flr_done_o[f]`` pulses for one cycle when the FLR of f has finished (see Function teardown). A VF FLR requested while the VF is not enabled still gets its FLR done.
 
 Program the controller's MSI-X capability of every function with a table of 16 entries in BAR 0 at offset 0x2000 and the PBA in BAR 0 at offset 0x3000. Enable 8-bit tags in the PF, because the block uses tags up to 255.
 
@@ -573,7 +573,7 @@ Device port
 
 The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. Any response other than OKAY is an error.
 
-An access of function f is an offset into f's aperture, and the AXI address is the aperture base plus the offset. Every burst must lie wholly inside the aperture, that is, every byte it touches has an offset below the aperture size, and the check is made per burst against the aperture as it stands when the burst is issued. A burst that fails the check is not issued. Each copy request maps to one burst, or to two where its device range crosses a 4 KiB boundary.
+An access of function f is an offset into f's aperture, and the AXI address is the aperture base plus the offset. Every burst must lie wholly inside the aperture, that is, every byte it touches has an offset below the aperture size. Each request is checked against the aperture just before its first burst is issued. A D2H request with any byte outside reads nothing, and an H2D request writes its first burst only if it lies inside and its second only if both do. Each copy request maps to one burst, or to two where its device range crosses a 4 KiB boundary.
 
 Registers
 =========
@@ -591,7 +591,7 @@ An MMIO access must be a memory read or write of 1 or 2 dwords that lies inside 
 * the access is longer than 2 dwords or crosses an 8-byte boundary,
 * the request is not a memory read or write (for example an atomic or a locked read).
 
-A refused read gets a UR completion and raises no fault. A refused write is dropped and raises FK_MMIO for the target function with the BAR offset as its address. A zero-length read (Length 1, all byte enables clear) completes with one dword of zero and has no side effect, and a zero-length write does nothing.
+A refused write is dropped and raises FK_MMIO for the target function with the BAR offset as its address. A refused request other than a memory write raises no fault, and a refused read gets a UR completion. The refusal rules come first, so a zero-length read of a refused target gets UR and a zero-length write to one raises FK_MMIO. Otherwise a zero-length read (Length 1, all byte enables clear) completes with one dword of zero and has no side effect, and a zero-length write does nothing.
 
 The access types in the tables are: RO read-only, RW read and write, RW1C write 1 to clear, WO write-only (reads return zero), POP a read returns the oldest entry and removes it, RWC any write clears.
 
@@ -693,7 +693,7 @@ Every other offset is unmapped.
      - ENABLE
      - RW
      - 0
-     - Queue enabled. A rising edge sets HEAD and TAIL to 0, the record phase to 1 and clears HALTED and ERROR.
+     - Queue enabled. A rising edge sets HEAD and TAIL to 0, the record phase to 1 and clears HALTED and ERROR. QR_HEAD and QR_TAIL keep their values until ENABLE rises.
    * - [7:4]
      - LOG2_SIZE
      - RW
@@ -772,6 +772,8 @@ A doorbell write carries the new tail in bits [15:0] of FN_DOORBELL(q), and the 
      - 1
      - Vector mask
 
+Write MSI-X entries in whole dwords or quadwords, as PCIe requires. A dword written with other byte enables is ignored.
+
 .. list-table:: Other function registers
    :header-rows: 1
    :widths: 10 18 10 10 12 40
@@ -833,13 +835,13 @@ The management BAR exists for the PF only. Its global registers sit at the botto
      - [0]
      - RO
      - 0
-     - QUOTA_OVERCOMMIT. The tag minimums of all functions sum past 216, or their line minimums past 1,024.
+     - QUOTA_OVERCOMMIT. The tag minimums of all functions sum past 216, or their line minimums past 1,024. The sums, and the shared pool, use the MIN fields as written.
    * - 0x0008
      - MG_CPL_TIMEOUT
      - [15:0]
      - RW
      - 0x4000
-     - Completion timeout in ticks of 256 cycles. 0 acts as 1.
+     - Completion timeout in ticks of 256 cycles. 0 acts as 1, and a written 0 reads back as 0.
    * - 0x0010
      - MG_INV_ADDR
      - [63:12]
@@ -875,7 +877,7 @@ The management BAR exists for the PF only. Its global registers sit at the botto
      - [15:0]
      - RW
      - 0
-     - PF vectors for invalidation and fault events, fields below
+     - PF vectors for invalidation and fault events, fields below. Other bits read as zero.
 
 .. list-table:: MG_INV_CMD, MG_INV_STATUS and MG_PF_VECTOR fields
    :header-rows: 1
@@ -963,7 +965,7 @@ The management BAR exists for the PF only. Its global registers sit at the botto
      - [7:0]
      - RW
      - 1
-     - DRR weight, 1 to 255. 0 acts as 1.
+     - DRR weight, 1 to 255. A written 0 is stored as 1.
    * - 0x04
      - MF_TAG_QUOTA
      - [7:0]
@@ -1139,7 +1141,7 @@ The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and
 
 No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 
-The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a used leaf that has not been used again since the set last aged, else into any used leaf, and only last into an entry still waiting for its first use. A fill that has to replace a recently used leaf ages the set, and an entry that stays unused through two ages is then replaced like a used leaf. A hit on a pointer does not count as a use, so a pointer stays as long as the walks in its region keep finding it. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB regions it overlaps.
+The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a used leaf that has not been used again since the set last aged, else into any used leaf, and only last into an entry still waiting for its first use. A fill that has to replace a recently used leaf ages the set, and an entry that stays unused through two ages is then replaced like a used leaf. A hit on a pointer does not count as a use, so a pointer stays as long as the walks in its region keep finding it. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB and 1 GiB regions it overlaps.
 
 In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. After reset a function translates with MF_XLAT_ROOT at 0, so you must program the root or set BYPASS before the function's first copy.
 
@@ -1174,21 +1176,21 @@ Because leaves are 4 KiB or larger and aligned, these cuts also stop every reque
 Scheduling
 ----------
 
-Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN, up to its MAX. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
+Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN, up to its MAX. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. A function waits while its next read needs more lines or tags than its MAX, or than its MIN and the shared pool can give, and the other functions go on. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
 
 Tags
 ----
 
 Tags 0 to 7 serve table reads, 8 to 39 descriptor fetches and 40 to 255 data reads. A tag belongs to one read from the cycle its header is accepted on RQ until the read has ended and its data has been used, and only then can it be reused. A read ends at its last byte, on a UR or CA completion, or on timeout.
 
-A completion is accepted when its tag is in use, ``rc_func_i`` is the read's function, its Lower Address equals bits [6:0] of the address of the next byte expected and its Byte Count equals the bytes still expected. Completions of one tag arrive in address order and may be split anywhere, and completions of different tags interleave freely. A UR, CRS or CA completion is matched on tag and function only. Any other completion is unexpected. An unexpected completion is dropped, never delivered, and raises FK_CPL_UNEXPECTED, and the read it may belong to keeps waiting.
+A completion is accepted when its tag is in use, ``rc_func_i`` is the read's function, its Lower Address equals bits [6:0] of the address of the next byte expected and its Byte Count equals the bytes still expected. Completions of one tag arrive in address order. A descriptor fetch is split only at multiples of 64 bytes, as the Base Specification's RCB rule requires, and other reads may be split at any dword. Completions of different tags interleave freely. A UR, CRS or CA completion is matched on tag and function only. Any other completion is unexpected. An unexpected completion is dropped, never delivered, and raises FK_CPL_UNEXPECTED, and the read it may belong to keeps waiting.
 
 A poisoned completion marks its read failed and still advances it, so the tag stays in use and its data is discarded until the last byte arrives or the read times out. The host must answer every read within 2 x T x 256 cycles (T is MG_CPL_TIMEOUT). A completion that arrives later than that can match a new read that reused the tag after quarantine, which the block cannot tell apart. FLR done does not wait for quarantined tags, because no completion of the function is accepted for them.
 
 Completion timeout
 ------------------
 
-With MG_CPL_TIMEOUT set to T, a read times out no earlier than T x 256 cycles and no later than (T + 2) x 256 cycles after its header was accepted on RQ. A timed-out tag is held in quarantine for at least T x 256 more cycles, and completions arriving for it meanwhile are unexpected. A change of T applies to reads already in flight.
+With MG_CPL_TIMEOUT set to T, a read times out no earlier than T x 256 cycles and no later than (T + 2) x 256 cycles after its header was accepted on RQ. A timed-out tag is held in quarantine for at least T x 256 more cycles, and completions arriving for it meanwhile are unexpected. A change of T applies to reads already in flight. A table read that times out keeps its walker until its tag leaves quarantine.
 
 Completion and error handling
 =============================
@@ -1237,7 +1239,7 @@ Status codes
 Fault kinds
 -----------
 
-Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into the PF fault log. A fault entry carries the function, the queue, the kind and an address. The queue is the one whose request or register failed: the descriptor's queue for a fetch, a record, a data read or write and any lookup made for them. It is 0 for faults that belong to no queue (FK_MMIO outside the queue registers, FK_CPL_UNEXPECTED, table reads and FK_MSIX_XLAT, because a message belongs to a vector).
+Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into the PF fault log. A fault entry carries the function, the queue, the kind and an address. The queue is the one whose request or register failed: the descriptor's queue for a fetch, a record, a data read or write and any lookup made for them. It is 0 for faults that belong to no queue (FK_MMIO anywhere but QR_DESC_BASE to QR_TAIL of an existing queue, FK_CPL_UNEXPECTED, table reads and FK_MSIX_XLAT, because a message belongs to a vector).
 
 .. list-table:: Fault kinds
    :header-rows: 1
@@ -1254,7 +1256,7 @@ Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into t
    * - 1
      - FK_DOORBELL
      - Dropped doorbell
-     - Value written
+     - Value written, the whole dword as it arrived
    * - 2
      - FK_DESC
      - Descriptor error
@@ -1292,7 +1294,7 @@ Every fault sets bit k of its function's FN_FAULT (and MF_FAULT) and goes into t
      - Message dropped on a failed lookup
      - Message address
 
-A table read that fails raises the matching FK_CPL kind for the PF (queue 0), and every lookup that was waiting on it faults with FK_XLAT for its own function and queue.
+A request's fault carries the address of its first byte, also when only its second burst fails. A table read that fails raises the matching FK_CPL kind for the PF (queue 0), and every lookup that was waiting on it faults with FK_XLAT for its own function and queue.
 
 Table reads are the PF's own requests. While the PF has no bus mastering or is in teardown they wait, and so do the lookups that miss. A descriptor fetch that reaches the RQ gate after its function lost bus mastering or entered teardown is dropped with FK_GATE_DROP, and the fetch ends as a failed fetch with ST_GATE_DROP.
 
@@ -1365,7 +1367,7 @@ When a request of a descriptor fails, the block issues no further request for it
 Queue halt and restart
 ----------------------
 
-A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue fetches nothing more. Descriptors fetched after the failing one are discarded without records, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
+A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records and issue no new request, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
 
 To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 
@@ -1382,7 +1384,7 @@ Each function has 16 MSI-X vectors. An event for vector v of function f is deliv
 * MSI-X enabled, function mask clear and vector unmasked: one message,
 * MSI-X enabled and f or v masked: the pending bit of v is set.
 
-Each event on an unmasked vector sends its own message. When a vector is unmasked (its mask bit cleared or the function mask cleared) with its pending bit set, exactly one message is sent and the bit is cleared, even when an event for that vector arrives in the same cycle. Clearing MSI-X Enable keeps the pending bits.
+Each event on an unmasked vector sends its own message. When a vector is unmasked (its mask bit cleared or the function mask cleared) with its pending bit set, exactly one message is sent and the bit is cleared, even when an event for that vector arrives in the same cycle. Clearing MSI-X Enable keeps the pending bits, and setting it again sends one message for each unmasked vector whose pending bit is set. A message whose vector is masked before it is sent returns to its pending bit, and one whose function disables MSI-X or is torn down first is dropped. A message already formed when its vector is masked may still be sent.
 
 A message is a 4-byte memory write of MSIX_DATA with all byte enables set. The block reads the entry when it forms the message, so a write to the entry that is applied before then is used. You should change an entry only while it is masked, as PCIe requires, and the outcome of changing an unmasked entry while a message forms is not specified. The message address is an IOVA of the function. It is translated through f's own translation with write permission, like any other write of f. If that lookup faults, no message is sent, FK_MSIX_XLAT is raised and the pending bit stays clear. A message also passes the RQ gate like every other request.
 
@@ -1420,11 +1422,13 @@ Teardown of a function starts on an FLR request, a bus-master clear, or the VF l
 * no record and no message is sent,
 * an invalidation of the whole function runs.
 
+A CQ request accepted before a teardown starts is applied as if the teardown came after it.
+
 Requests of the function that were already queued may reach the RQ gate and be dropped there with FK_GATE_DROP, and the number of such entries is not specified.
 
-For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion or timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them.
+For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion, or until its tag leaves quarantine after a timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them.
 
-For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. Teardown ends when the drain is over. When bus mastering is set again, you restart the queues.
+For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. The function keeps its pending bits, and while bus mastering is off every vector acts as masked, so a pending message is sent once bus mastering returns and its vector is unmasked. Messages already formed when the teardown starts are discarded. Teardown ends when the drain is over. When bus mastering is set again, you restart the queues.
 
 A VF that leaves the enabled set is scrubbed without an FLR done. A VF that joins it starts from reset values. Other functions, and the PF in particular, keep running through any change of VF Enable or NumVFs.
 
@@ -1492,7 +1496,7 @@ Concurrent requests
    * - Quota or weight change in mid-traffic
      - Takes effect at once. The totals in use never exceed the data tags and lines that exist, and nothing already admitted is revoked.
    * - Aperture change in mid-traffic
-     - Every burst is checked against the aperture when it is issued.
+     - Each request is checked against the aperture just before its first burst is issued.
    * - Fault while the PF log is full
      - The status bit is set and the overflow counter counts it.
    * - FN_FAULT clear and a new fault of the same kind
