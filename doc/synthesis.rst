@@ -274,7 +274,7 @@ RAM macros
 
 The table gives the count of each macro in the full design, 226 in all, as ``make synth-stat`` counted them. Note that picking by spare bits instead would give 608 macros, most of them 32 x 46 register files with read muxes up to 46 rows deep.
 
-The fakeram macros have one address and no write mask, so a read and a write can never share a cycle. The fakeregfile macros are driven with every mask bit set. Simulation uses the models in ``rtl/macros`` (``rtl/macros.f``), which return the read data one cycle after the address, as the wrappers do in flip-flops.
+The fakeram macros have one address and no write mask, so a read and a write can never share a cycle. The fakeregfile macros are driven with every mask bit set. Simulation uses the models in ``rtl/macros`` (``rtl/macros.f``), which return the read data one cycle after the address, as the wrappers do in flip-flops. The macro configuration is selected by the ``BSP_ASAP7_MACROS`` define. ``make lint`` and ``make elab`` check it beside the flip-flop build, and ``make test`` builds a second testbench on it and runs the tests listed in ``dv/tests/list_macros.txt``.
 
 Constraints
 ===========
@@ -313,7 +313,7 @@ Every port is timed against the one clock, ``core_clk`` on ``clk_i``. Units are 
      - ``BUFx4_ASAP7_75t_R``
      - every data input
 
-The reset ``rst_ni`` has a false path. It is asserted asynchronously, and its release is synchronized to the clock by the integrating chip, which also checks its recovery and removal. Before placement the reset nets are not buffered, so the report checks setup on data pins only and leaves recovery and removal checks off.
+The reset ``rst_ni`` reaches only the two flops of the reset synchronizer ``u_rst_sync``, and it has a false path because the synchronizer exists to take a release at any time. The synchronized reset that leaves it is an ordinary timed net, so recovery and removal to every flop it clears are checked after placement, where the reset tree is buffered. Before placement that net is not buffered, so the synthesis report checks setup on data pins only and leaves recovery and removal checks off. A unit synthesized alone has no synchronizer, and the constraints then time its ``rst_ni`` from the port delays like a data input.
 
 Results
 =======

@@ -172,12 +172,21 @@ module bsp_ep
   logic [NumFaultSrc-1:0] fault_valid;
   fault_t [NumFaultSrc-1:0] fault;
 
+  // Release reset synchronously
+  logic rst_n;
+
+  bsp_rst_sync u_rst_sync (
+    .clk_i,
+    .rst_ni,
+    .rst_no (rst_n)
+  );
+
   assign init_done = queue_init_done && xlat_init_done && sched_init_done && cpl_init_done
                      && wr_init_done && msix_init_done && func_init_done;
 
   bsp_regs u_regs (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_i       (init_done),
     .cq_valid_i,
     .cq_ready_o,
@@ -212,7 +221,7 @@ module bsp_ep
 
   bsp_queue u_queue (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o     (queue_init_done),
     .reg_valid_i     (reg_valid[RU_QUEUE]),
     .reg_req_i       (reg_req),
@@ -262,7 +271,7 @@ module bsp_ep
 
   bsp_xlat u_xlat (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o     (xlat_init_done),
     .reg_valid_i     (reg_valid[RU_XLAT]),
     .reg_req_i       (reg_req),
@@ -295,7 +304,7 @@ module bsp_ep
 
   bsp_sched u_sched (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o       (sched_init_done),
     .reg_valid_i       (reg_valid[RU_SCHED]),
     .reg_req_i         (reg_req),
@@ -374,7 +383,7 @@ module bsp_ep
 
   bsp_cpl u_cpl (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o      (cpl_init_done),
     .reg_valid_i      (reg_valid[RU_CPL]),
     .reg_req_i        (reg_req),
@@ -429,7 +438,7 @@ module bsp_ep
 
   bsp_wr u_wr (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o     (wr_init_done),
     .func_teardown_i (func_teardown),
     .aperture_i      (aperture),
@@ -467,7 +476,7 @@ module bsp_ep
 
   bsp_msix u_msix (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o     (msix_init_done),
     .reg_valid_i     (reg_valid[RU_MSIX]),
     .reg_req_i       (reg_req),
@@ -504,7 +513,7 @@ module bsp_ep
     .NumFaultSrc(NumFaultSrc)
   ) u_func (
     .clk_i,
-    .rst_ni,
+    .rst_ni            (rst_n),
     .init_done_o    (func_init_done),
     .sb_vf_enable_i,
     .sb_num_vfs_i,
