@@ -115,8 +115,8 @@ module bsp_sched
 
   // Configuration
   logic [NumFunc-1:0][WeightW-1:0] weight;
-  logic [NumFunc-1:0][TagQuotaW-1:0] tag_min, tag_max;
-  logic [NumFunc-1:0][LineQuotaW-1:0] line_min, line_max;
+  logic [NumFunc-1:0][TagQuotaW-1:0] tag_guarantee, tag_max;
+  logic [NumFunc-1:0][LineQuotaW-1:0] line_guarantee, line_max;
   logic [TagCountW-1:0] tag_shared;
   logic [LineCountW-1:0] line_shared;
 
@@ -186,14 +186,14 @@ module bsp_sched
       .reg_req_i,
       .reg_ack_o,
       .reg_rsp_o,
-      .weight_o     (weight),
-      .tag_min_o    (tag_min),
-      .tag_max_o    (tag_max),
-      .line_min_o   (line_min),
-      .line_max_o   (line_max),
-      .tag_shared_o (tag_shared),
-      .line_shared_o(line_shared),
-      .overcommit_o (quota_overcommit_o)
+      .weight_o        (weight),
+      .tag_guarantee_o (tag_guarantee),
+      .tag_max_o       (tag_max),
+      .line_guarantee_o(line_guarantee),
+      .line_max_o      (line_max),
+      .tag_shared_o    (tag_shared),
+      .line_shared_o   (line_shared),
+      .overcommit_o    (quota_overcommit_o)
   );
 
   // Work and contexts
@@ -328,20 +328,20 @@ module bsp_sched
   ) u_quota (
       .clk_i,
       .rst_ni,
-      .tag_min_i      (tag_min),
-      .tag_max_i      (tag_max),
-      .line_min_i     (line_min),
-      .line_max_i     (line_max),
-      .tag_shared_i   (tag_shared),
-      .line_shared_i  (line_shared),
-      .need_lines_i   (rd_lines),
-      .grant_valid_i  (rd_pick_valid),
-      .grant_onehot_i (rd_pick_onehot),
-      .release_valid_i({internal_release_valid, release_valid_i}),
-      .release_i      ({internal_release, release_i}),
-      .min_ok_o       (min_ok),
-      .own_block_o    (own_block),
-      .res_ok_o       (res_ok)
+      .tag_guarantee_i (tag_guarantee),
+      .tag_max_i       (tag_max),
+      .line_guarantee_i(line_guarantee),
+      .line_max_i      (line_max),
+      .tag_shared_i    (tag_shared),
+      .line_shared_i   (line_shared),
+      .need_lines_i    (rd_lines),
+      .grant_valid_i   (rd_pick_valid),
+      .grant_onehot_i  (rd_pick_onehot),
+      .release_valid_i ({internal_release_valid, release_valid_i}),
+      .release_i       ({internal_release, release_i}),
+      .min_ok_o        (min_ok),
+      .own_block_o     (own_block),
+      .res_ok_o        (res_ok)
   );
 
   bsp_sched_drr #(

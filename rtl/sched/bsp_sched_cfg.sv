@@ -15,9 +15,9 @@ module bsp_sched_cfg
     output reg_rsp_t reg_rsp_o,
 
     output logic [   NumFunc-1:0][   WeightW-1:0] weight_o,
-    output logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_min_o,
+    output logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_guarantee_o,
     output logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_max_o,
-    output logic [   NumFunc-1:0][LineQuotaW-1:0] line_min_o,
+    output logic [   NumFunc-1:0][LineQuotaW-1:0] line_guarantee_o,
     output logic [   NumFunc-1:0][LineQuotaW-1:0] line_max_o,
     output logic [ TagCountW-1:0]                 tag_shared_o,
     output logic [LineCountW-1:0]                 line_shared_o,
@@ -35,6 +35,8 @@ module bsp_sched_cfg
   logic [NumFunc-1:0][WeightW-1:0] weight_q;
   logic [NumFunc-1:0][TagQuotaW-1:0] tag_min_q, tag_max_q;
   logic [NumFunc-1:0][LineQuotaW-1:0] line_min_q, line_max_q;
+  logic [NumFunc-1:0][ TagQuotaW-1:0] tag_guarantee_q;
+  logic [NumFunc-1:0][LineQuotaW-1:0] line_guarantee_q;
   logic [TagSumW-1:0] tag_sum_q, tag_sum_d;
   logic [LineSumW-1:0] line_sum_q, line_sum_d;
   logic [TagCountW-1:0] tag_shared_q;
@@ -125,6 +127,19 @@ module bsp_sched_cfg
     end
   end
 
+  // Bound each guaranteed share by MAX. The sums keep the written MIN.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        tag_guarantee_q[f]  <= (TagMinReset < TagMaxReset) ? TagMinReset : TagMaxReset;
+        line_guarantee_q[f] <= (LineMinReset < LineMaxReset) ? LineMinReset : LineMaxReset;
+      end
+    end else if (access && hit && reg_req_i.write) begin
+      tag_guarantee_q[func]  <= (tag_min_new < tag_max_new) ? tag_min_new : tag_max_new;
+      line_guarantee_q[func] <= (line_min_new < line_max_new) ? line_min_new : line_max_new;
+    end
+  end
+
   // Shared pool sizes and overcommit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,9 +176,9 @@ module bsp_sched_cfg
   assign reg_ack_o = ack_q;
   assign reg_rsp_o = rsp_q;
   assign weight_o = weight_q;
-  assign tag_min_o = tag_min_q;
+  assign tag_guarantee_o = tag_guarantee_q;
   assign tag_max_o = tag_max_q;
-  assign line_min_o = line_min_q;
+  assign line_guarantee_o = line_guarantee_q;
   assign line_max_o = line_max_q;
   assign tag_shared_o = tag_shared_q;
   assign line_shared_o = line_shared_q;
@@ -175,6 +190,10 @@ module bsp_sched_cfg
   `BSP_ASSERT(CfgReqStable, reg_valid_i && !ack_q |=> $stable(reg_req_i))
   for (genvar f = 0; f < NumFunc; f++) begin : g_weight
     `BSP_ASSERT(CfgWeightNonZero, weight_q[f] != '0)
+    `BSP_ASSERT(CfgTagGuaranteeBounded,
+                tag_guarantee_q[f] <= tag_min_q[f] && tag_guarantee_q[f] <= tag_max_q[f])
+    `BSP_ASSERT(CfgLineGuaranteeBounded,
+                line_guarantee_q[f] <= line_min_q[f] && line_guarantee_q[f] <= line_max_q[f])
   end
 `endif
 

@@ -11,9 +11,9 @@ module bsp_sched_quota
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_min_i,
+    input logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_guarantee_i,
     input logic [   NumFunc-1:0][ TagQuotaW-1:0] tag_max_i,
-    input logic [   NumFunc-1:0][LineQuotaW-1:0] line_min_i,
+    input logic [   NumFunc-1:0][LineQuotaW-1:0] line_guarantee_i,
     input logic [   NumFunc-1:0][LineQuotaW-1:0] line_max_i,
     input logic [ TagCountW-1:0]                 tag_shared_i,
     input logic [LineCountW-1:0]                 line_shared_i,
@@ -225,10 +225,10 @@ module bsp_sched_quota
       diff_t min_room, max_room;
       need_t need, line_over;
       need = need_lines_i[f];
-      tag_guar = tag_used_q[f] < TagCountW'(tag_min_i[f]);
+      tag_guar = tag_used_q[f] < TagCountW'(tag_guarantee_i[f]);
       tag_own = !tag_guar && (tag_used_q[f] >= TagCountW'(tag_max_i[f]));
       tag_shared_ok = tag_guar || tag_shared_room;
-      min_room = diff_t'(line_min_i[f]) - diff_t'(line_used_q[f]);
+      min_room = diff_t'(line_guarantee_i[f]) - diff_t'(line_used_q[f]);
       max_room = diff_t'(line_max_i[f]) - diff_t'(line_used_q[f]);
       line_guar = fits(need, min_room);
       if (line_guar) line_over = '0;

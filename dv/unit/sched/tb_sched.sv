@@ -1334,6 +1334,24 @@ module tb_sched;
     end
   endtask
 
+  // A MIN above MAX acts as MAX
+  task automatic test_quota_min_above_max();
+    set_tag_quota(30, 5, 2);
+    set_line_quota(31, 25, 20);
+    u_tags.min_latency = 200;
+    u_tags.max_latency = 300;
+    u_tags.clear_peaks();
+    add_desc(30, 0, 64'h0000_001e_0000_0000, 48'h0, 32768);
+    add_desc(31, 0, 64'h0000_001f_0000_0000, 48'h0, 32768);
+    drain();
+    $display("  peaks: function 30 %0d tags, function 31 %0d lines", u_tags.tags_peak[30],
+             u_tags.lines_peak[31]);
+    if (u_tags.tags_peak[30] > 2)
+      fail($sformatf("function 30 held %0d tags over its maximum 2", u_tags.tags_peak[30]));
+    if (u_tags.lines_peak[31] > 20)
+      fail($sformatf("function 31 held %0d lines over its maximum 20", u_tags.lines_peak[31]));
+  endtask
+
   // Measure shares of backlogged functions with weights 1 to 8, with records charged to writes
   task automatic measure_shares(int dir, string what, int mps = 2, int record_every = 0);
     longint unsigned bytes[8];
@@ -1479,6 +1497,7 @@ module tb_sched;
       "scrub",
       "quota_max",
       "quota_min",
+      "quota_min_above_max",
       "throughput",
       "fair_write",
       "fair_write_records",
@@ -1510,6 +1529,7 @@ module tb_sched;
       "rq_alternate": test_rq_alternate();
       "quota_max": test_quota_max();
       "quota_min": test_quota_min();
+      "quota_min_above_max": test_quota_min_above_max();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();
