@@ -40,11 +40,13 @@ module bsp_sched_quota
   localparam int unsigned TagDeltaW = TagRetW + 1;
   localparam int unsigned LineDeltaW = LineRetW + 1;
   localparam int unsigned DiffW = LineCountW + 2;
+  localparam int unsigned ReachW = LineCountW + 1;
 
   typedef logic [TagRetW-1:0] tag_ret_t;
   typedef logic [LineRetW-1:0] line_ret_t;
   typedef logic [ReqLinesW-1:0] need_t;
   typedef logic signed [DiffW-1:0] diff_t;
+  typedef logic [ReachW-1:0] reach_t;
   typedef logic signed [TagDeltaW-1:0] tag_step_t;
   typedef logic signed [LineDeltaW-1:0] line_step_t;
 
@@ -214,6 +216,22 @@ module bsp_sched_quota
     line_shared_room = diff_t'(line_shared_i) - diff_t'(line_shared_use_q);
   end
 
+  // Find the most that each function's guarantee and the shared pool can ever give
+  reach_t [NumFunc-1:0] line_reach_q;
+  func_mask_t tag_unreachable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_reach_q <= '0;
+      tag_unreachable_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        line_reach_q[f] <= reach_t'(line_guarantee_i[f]) + reach_t'(line_shared_i);
+        tag_unreachable_q[f] <= (tag_guarantee_i[f] == '0) && (tag_shared_i == '0);
+      end
+    end
+  end
+
   // Admit each function by comparing its need with the room left below each limit
   func_mask_t min_ok_d, own_d, res_ok_d, tag_from_shared_d;
   need_t [NumFunc-1:0] line_from_shared_d;
@@ -221,7 +239,7 @@ module bsp_sched_quota
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
       logic tag_guar, tag_own, tag_shared_ok;
-      logic line_guar, line_own, line_total_ok, line_shared_ok;
+      logic line_guar, line_own, line_total_ok, line_shared_ok, line_unreachable;
       diff_t min_room, max_room;
       need_t need, line_over;
       need = need_lines_i[f];
@@ -235,10 +253,14 @@ module bsp_sched_quota
       else if (min_room[DiffW-1]) line_over = need;
       else line_over = need - min_room[ReqLinesW-1:0];
       line_own = !line_guar && !fits(need, max_room);
+      line_unreachable = (line_reach_q[f] < reach_t'(2 ** ReqLinesW))
+                         && (need > line_reach_q[f][ReqLinesW-1:0]);
       line_total_ok = fits(need, line_total_room);
       line_shared_ok = line_guar || fits(line_over, line_shared_room);
       min_ok_d[f] = tag_guar && line_guar && tag_total_ok && line_total_ok;
-      own_d[f] = tag_own || line_own;
+      // A read that the guarantee and the whole pool can never cover counts as blocked by the
+      // function's own limits, because holding the pick for it would stop every function
+      own_d[f] = tag_own || line_own || tag_unreachable_q[f] || line_unreachable;
       res_ok_d[f] = !(tag_own || line_own) && tag_total_ok && line_total_ok && tag_shared_ok
                     && line_shared_ok;
       tag_from_shared_d[f] = !tag_guar;

@@ -1352,6 +1352,57 @@ module tb_sched;
       fail($sformatf("function 31 held %0d lines over its maximum 20", u_tags.lines_peak[31]));
   endtask
 
+  // Functions whose next read can never be admitted wait without stopping the others
+  task automatic test_quota_unreachable();
+    int line_share, waited;
+    int others[$];
+    int busy_funcs[$] = '{1, 2, 3, 4, 5, 7};
+    bit ended;
+
+    // Empty both shared pools, leaving function 0 four lines and function 6 no tag
+    line_share = int'(NumLine) - 4 - 8 * (int'(NumFunc) - 6);
+    set_line_quota(0, 4, NumLine);
+    for (int f = 1; f <= 5; f++)
+      set_line_quota(f, line_share / 5 + ((f == 5) ? line_share % 5 : 0), NumLine);
+    set_tag_quota(6, 0, NumDataTag);
+    set_tag_quota(7, int'(NumDataTag) - 2 * (int'(NumFunc) - 2), NumDataTag);
+    wait_cycles(4);
+    $display("  shared pools: %0d tags, %0d lines, overcommit %0d", dut.tag_shared,
+             dut.line_shared, quota_overcommit);
+    if (dut.tag_shared != 0 || dut.line_shared != 0 || quota_overcommit)
+      fail("the settings did not empty the shared pools without overcommit");
+
+    // Queue reads that need more lines or tags than can ever be given, then normal ones
+    add_desc(0, 0, 64'h0000_0100_0000_0010, 48'h0, 4096, 1'b1);
+    add_desc(6, 0, 64'h0000_0106_0000_0000, 48'h0, 4096, 1'b1);
+    for (int i = 0; i < 4; i++) begin
+      foreach (busy_funcs[k]) begin
+        others.push_back(next_slot);
+        add_desc(busy_funcs[k], 0,
+                 64'h0000_0200_0000_0000 + (64'(busy_funcs[k]) << 24) + 64'(i) * 64'h1_0010,
+                 48'h0, 8192);
+      end
+    end
+
+    // Wait for every other function to finish its copies
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      ended = 1'b1;
+      foreach (others[i]) if (slot_issued[others[i]] < 0) ended = 1'b0;
+    end while (!ended && waited < 40000);
+    $display("  other functions ended after %0d cycles", waited);
+    if (!ended) fail("functions within their minimums stopped behind one that waits");
+    if (first_read_cycle[0] != 0) fail("function 0 read past its minimum and the empty pool");
+    if (first_read_cycle[6] != 0) fail("function 6 read without a minimum or shared tag");
+
+    // Refill the pools so the waiting functions can end
+    set_line_quota(1, 8, NumLine);
+    set_tag_quota(7, 2, NumDataTag);
+    drain();
+  endtask
+
   // Measure shares of backlogged functions with weights 1 to 8, with records charged to writes
   task automatic measure_shares(int dir, string what, int mps = 2, int record_every = 0);
     longint unsigned bytes[8];
@@ -1498,6 +1549,7 @@ module tb_sched;
       "quota_max",
       "quota_min",
       "quota_min_above_max",
+      "quota_unreachable",
       "throughput",
       "fair_write",
       "fair_write_records",
@@ -1530,6 +1582,7 @@ module tb_sched;
       "quota_max": test_quota_max();
       "quota_min": test_quota_min();
       "quota_min_above_max": test_quota_min_above_max();
+      "quota_unreachable": test_quota_unreachable();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();
