@@ -69,6 +69,7 @@ module bsp_queue
     // Holdings
     output func_mask_t old_busy_o,
     output func_mask_t func_busy_o,
+    output logic [NumQueue-1:0] halted_o,
 
     // Faults
     output logic   [1:0] fault_valid_o,
@@ -374,6 +375,9 @@ module bsp_queue
 
   assign func_busy_o = slot_busy | fetch_busy | record_busy;
   assign old_busy_o  = fetch_old_busy | record_old_busy;
+
+  // Halts also stop the descriptors the scheduler holds
+  assign halted_o = halted;
 
   assign init_done_o = init_done_q;
 

@@ -31,6 +31,13 @@ module bsp_sched
     output logic                 issued_valid_o,
     output issued_t              issued_o,
 
+    // Request ends and queue halts that stop a descriptor
+    input logic                     h2d_done_valid_i,
+    input req_done_t                h2d_done_i,
+    input logic                     d2h_done_valid_i,
+    input req_done_t                d2h_done_i,
+    input logic      [NumQueue-1:0] halted_i,
+
     // Translation
     output logic      xlat_req_valid_o,
     input  logic      xlat_req_ready_i,
@@ -217,6 +224,9 @@ module bsp_sched
       .scrub_i         (func_scrub_i),
       .epoch_i,
       .func_sb_i,
+      .fail_valid_i    (h2d_done_valid_i && (h2d_done_i.status != ST_OK)),
+      .fail_slot_i     (h2d_done_i.slot),
+      .halted_i,
       .work_valid_i    (work_here[0]),
       .work_i,
       .stage_free_o    (rd_stage_free),
@@ -256,6 +266,9 @@ module bsp_sched
       .scrub_i         (func_scrub_i),
       .epoch_i,
       .func_sb_i,
+      .fail_valid_i    (d2h_done_valid_i && (d2h_done_i.status != ST_OK)),
+      .fail_slot_i     (d2h_done_i.slot),
+      .halted_i,
       .work_valid_i    (work_here[1]),
       .work_i,
       .stage_free_o    (wr_stage_free),

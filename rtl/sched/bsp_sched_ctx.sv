@@ -20,6 +20,11 @@ module bsp_sched_ctx
     input func_mask_t               epoch_i,
     input func_sb_t   [NumFunc-1:0] func_sb_i,
 
+    // Failed requests of this direction and halted queues
+    input logic                 fail_valid_i,
+    input slot_t                fail_slot_i,
+    input logic  [NumQueue-1:0] halted_i,
+
     // Work accepted for this direction
     input  logic       work_valid_i,
     input  work_t      work_i,
@@ -67,6 +72,14 @@ module bsp_sched_ctx
   logic [NumFunc-1:0][ReqCountW-1:0] count_q;
   logic [NumFunc-1:0][ReqLenW-1:0] len_q;
   logic [NumFunc-1:0][ReqLinesW-1:0] lines_q;
+
+  // Descriptors held in each half and whether they must stop
+  slot_t [NumFunc-1:0][1:0] half_slot_q;
+  queue_t [NumFunc-1:0][1:0] half_qnum_q;
+  logic [NumFunc-1:0][1:0] half_stop_q;
+  logic fail_valid_q;
+  slot_t fail_slot_q;
+  func_mask_t stop;
 
   // Launch
   func_mask_t leaf_ok, fault_cand, discard_cand, prep_cand, other_cand;
@@ -125,14 +138,21 @@ module bsp_sched_ctx
   assign end_ok   = D2h ? issued_ok : out_ok;
   assign accept_o = out_ok && issued_ok;
 
+  // Stop the active descriptor once a request of it failed or its queue halted
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      stop[f] = active_q[f] && half_stop_q[f][sel_q[f]];
+    end
+  end
+
   // Find contexts that need a non-issue pass
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
       leaf_ok[f] = leaf_valid_q[f] && (leaf_epoch_q[f] == epoch_i[f]);
       fault_cand[f] = active_q[f] && fault_q[f] && !busy_q[f];
-      discard_cand[f] = teardown_i[f] && active_q[f] && !busy_q[f] && !fault_q[f];
-      prep_cand[f] = active_q[f] && !teardown_i[f] && !busy_q[f] && !pending_q[f] && !fault_q[f]
-                     && (!len_valid_q[f] || !leaf_ok[f]);
+      discard_cand[f] = (teardown_i[f] || stop[f]) && active_q[f] && !busy_q[f] && !fault_q[f];
+      prep_cand[f] = active_q[f] && !teardown_i[f] && !stop[f] && !busy_q[f] && !pending_q[f]
+                     && !fault_q[f] && (!len_valid_q[f] || !leaf_ok[f]);
     end
     other_cand = (fault_cand & {NumFunc{fault_ok && end_ok}})
                  | (discard_cand & {NumFunc{end_ok}})
@@ -374,6 +394,37 @@ module bsp_sched_ctx
     end
   end
 
+  // Mark the halves to stop. The slot and queue are written with the descriptor, so a notice
+  // for a descriptor that already left never matches the one that took its place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_valid_q <= 1'b0;
+      fail_slot_q  <= '0;
+      half_slot_q  <= '0;
+      half_qnum_q  <= '0;
+      half_stop_q  <= '0;
+    end else begin
+      fail_valid_q <= fail_valid_i;
+      fail_slot_q  <= fail_slot_i;
+
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          if ((fail_valid_q && (fail_slot_q == half_slot_q[f][h]))
+              || halted_i[qid_t'({func_t'(f), half_qnum_q[f][h]})]) begin
+            half_stop_q[f][h] <= 1'b1;
+          end
+        end
+
+        // Take the arriving descriptor into the free half
+        if (arrive[f]) begin
+          half_slot_q[f][desc_wr_addr[0]] <= work_i.slot;
+          half_qnum_q[f][desc_wr_addr[0]] <= work_i.qnum;
+          half_stop_q[f][desc_wr_addr[0]] <= halted_i[{work_func, work_i.qnum}];
+        end
+      end
+    end
+  end
+
   // Queue the records
   bsp_sched_ctx_out #(
       .D2h        (D2h),
@@ -419,7 +470,7 @@ module bsp_sched_ctx
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
       ready_o[f] = active_q[f] && len_valid_q[f] && leaf_ok[f] && !busy_q[f] && !pending_q[f]
-                   && !fault_q[f] && !teardown_i[f];
+                   && !fault_q[f] && !teardown_i[f] && !stop[f];
     end
   end
 

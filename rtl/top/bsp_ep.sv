@@ -136,6 +136,7 @@ module bsp_ep
   issued_t issued;
   logic h2d_done_valid, d2h_done_valid;
   req_done_t h2d_done, d2h_done;
+  logic [NumQueue-1:0] queue_halted;
 
   // Tags
   logic fetch_tag_valid, data_tag_valid, rd_issue_valid;
@@ -256,6 +257,7 @@ module bsp_ep
     .msix_o          (msix_event),
     .old_busy_o      (queue_old_busy),
     .func_busy_o     (queue_busy),
+    .halted_o        (queue_halted),
     .fault_valid_o   (fault_valid[2:1]),
     .fault_o         (fault[2:1])
   );
@@ -313,6 +315,11 @@ module bsp_ep
     .stage_free_o      (stage_free),
     .issued_valid_o    (issued_valid),
     .issued_o          (issued),
+    .h2d_done_valid_i  (h2d_done_valid),
+    .h2d_done_i        (h2d_done),
+    .d2h_done_valid_i  (d2h_done_valid),
+    .d2h_done_i        (d2h_done),
+    .halted_i          (queue_halted),
     .xlat_req_valid_o  (xlat_req_valid[XC_SCHED]),
     .xlat_req_ready_i  (xlat_req_ready[XC_SCHED]),
     .xlat_req_o        (xlat_req[XC_SCHED]),

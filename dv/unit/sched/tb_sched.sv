@@ -26,6 +26,9 @@ module tb_sched;
   logic [NumCtx-1:0] stage_free;
   logic issued_valid;
   issued_t issued;
+  logic h2d_done_valid, d2h_done_valid;
+  req_done_t h2d_done, d2h_done;
+  logic [NumQueue-1:0] halted;
   logic xlat_req_valid, xlat_req_ready, xlat_rsp_valid;
   xlat_req_t xlat_req;
   xlat_rsp_t xlat_rsp;
@@ -81,6 +84,11 @@ module tb_sched;
       .stage_free_o      (stage_free),
       .issued_valid_o    (issued_valid),
       .issued_o          (issued),
+      .h2d_done_valid_i  (h2d_done_valid),
+      .h2d_done_i        (h2d_done),
+      .d2h_done_valid_i  (d2h_done_valid),
+      .d2h_done_i        (d2h_done),
+      .halted_i          (halted),
       .xlat_req_valid_o  (xlat_req_valid),
       .xlat_req_ready_i  (xlat_req_ready),
       .xlat_req_o        (xlat_req),
@@ -212,6 +220,7 @@ module tb_sched;
   int slot_expected[NumSlot];
   int slot_observed[NumSlot];
   int slot_issued[NumSlot];
+  longint unsigned slot_last_cycle[NumSlot];
   status_e slot_status[NumSlot];
   status_e slot_expect_status[NumSlot];
   int next_slot;
@@ -392,6 +401,7 @@ module tb_sched;
       end
     end
     if (slot < NumSlot) slot_observed[slot]++;
+    if (slot < NumSlot) slot_last_cycle[slot] = cycle;
   endtask
 
   // Header waiting on RQ
@@ -568,6 +578,7 @@ module tb_sched;
       slot_expected[s] = 0;
       slot_observed[s] = 0;
       slot_issued[s] = -1;
+      slot_last_cycle[s] = 0;
     end
     for (int f = 0; f < NumFunc; f++) begin
       read_bytes[f] = 0;
@@ -598,6 +609,11 @@ module tb_sched;
     func_teardown = '0;
     func_scrub = '0;
     epoch = '0;
+    h2d_done_valid = 1'b0;
+    h2d_done = '0;
+    d2h_done_valid = 1'b0;
+    d2h_done = '0;
+    halted = '0;
     for (int f = 0; f < NumFunc; f++) begin
       func_sb[f] = '0;
       func_sb[f].bme = 1'b1;
@@ -1403,6 +1419,107 @@ module tb_sched;
     drain();
   endtask
 
+  task automatic wait_requests(int slot, int count);
+    int waited;
+    waited = 0;
+    while (slot_observed[slot] < count && waited < 20000) begin
+      step();
+      waited++;
+    end
+    if (slot_observed[slot] < count) fail($sformatf("slot %0d issued no %0d requests", slot, count));
+  endtask
+
+  // Report one failed request of a slot, as the completion or staging unit would
+  task automatic fail_request(int dir, int slot, status_e status);
+    if (dir == 0) begin
+      h2d_done_valid = 1'b1;
+      h2d_done = '{slot: slot_t'(slot), status: status};
+    end else begin
+      d2h_done_valid = 1'b1;
+      d2h_done = '{slot: slot_t'(slot), status: status};
+    end
+    step();
+    h2d_done_valid = 1'b0;
+    d2h_done_valid = 1'b0;
+  endtask
+
+  // Check that a stopped slot issued nothing once the pipeline after its notice had emptied
+  task automatic check_quiet(int slot, longint unsigned notice, string what);
+    $display("  %s: %0d requests, the last %0d cycles after the notice", what,
+             slot_observed[slot], longint'(slot_last_cycle[slot]) - longint'(notice));
+    if (slot_observed[slot] >= slot_expected[slot])
+      fail($sformatf("%s: every request was issued after the notice", what));
+    else if (slot_last_cycle[slot] > notice + 40)
+      fail($sformatf("%s: a request left %0d cycles after the notice", what,
+                     slot_last_cycle[slot] - notice));
+  endtask
+
+  // A descriptor with a failed request issues no more, and the next one on its context runs
+  task automatic test_fail_stop();
+    int read_slot, write_slot;
+    longint unsigned notice;
+
+    // Start a long read and a long write, each with a short copy behind it
+    u_tags.min_latency = 100;
+    u_tags.max_latency = 200;
+    read_slot = next_slot;
+    add_desc(12, 0, 64'h0000_000c_0000_0000, 48'h0, 65536, 1'b1);
+    add_desc(12, 0, 64'h0000_000c_1000_0000, 48'h1000, 3000);
+    write_slot = next_slot;
+    add_desc(13, 1, 64'h0000_000d_0000_0000, 48'h0, 65536, 1'b1);
+    add_desc(13, 1, 64'h0000_000d_1000_0000, 48'h1000, 3000);
+    wait_requests(read_slot, 3);
+    wait_requests(write_slot, 3);
+
+    // Fail one request of each
+    notice = cycle;
+    fail_request(0, read_slot, ST_CPL_UR);
+    fail_request(1, write_slot, ST_AXI_ERR);
+    wait_cycles(2000);
+    check_quiet(read_slot, notice, "read after UR");
+    check_quiet(write_slot, notice + 1, "write after AXI error");
+
+    // Repeat the notices once the contexts have moved on
+    if (slot_issued[read_slot] < 0 || slot_issued[write_slot] < 0)
+      fail("a failed descriptor did not end");
+    fail_request(0, read_slot, ST_TIMEOUT);
+    fail_request(1, write_slot, ST_GATE_DROP);
+    drain();
+  endtask
+
+  // Descriptors of a halted queue issue no more and end, other queues go on
+  task automatic test_halt_stop();
+    int first_slot, second_slot;
+    longint unsigned notice;
+    int qid;
+
+    // Queue two long reads on queue 3 of function 14 and a short one on queue 5
+    u_tags.min_latency = 100;
+    u_tags.max_latency = 200;
+    qid = 14 * int'(QueuesPerFunc) + 3;
+    first_slot = next_slot;
+    add_desc(14, 0, 64'h0000_000e_0000_0000, 48'h0, 65536, 1'b1);
+    feed_q[ctx_of(14, 0)][$].qnum = queue_t'(3);
+    second_slot = next_slot;
+    add_desc(14, 0, 64'h0000_000e_1000_0000, 48'h10000, 65536, 1'b1);
+    feed_q[ctx_of(14, 0)][$].qnum = queue_t'(3);
+    add_desc(14, 0, 64'h0000_000e_2000_0000, 48'h20000, 3000);
+    feed_q[ctx_of(14, 0)][$].qnum = queue_t'(5);
+    wait_requests(first_slot, 3);
+
+    // Halt the queue while the second read waits behind the first
+    notice = cycle;
+    halted[qid] = 1'b1;
+    wait_cycles(2000);
+    check_quiet(first_slot, notice, "read of the halted queue");
+    if (slot_observed[second_slot] != 0)
+      fail($sformatf("discarded read issued %0d requests", slot_observed[second_slot]));
+    if (slot_issued[first_slot] < 0 || slot_issued[second_slot] < 0)
+      fail("a discarded descriptor did not end");
+    halted[qid] = 1'b0;
+    drain();
+  endtask
+
   // Measure shares of backlogged functions with weights 1 to 8, with records charged to writes
   task automatic measure_shares(int dir, string what, int mps = 2, int record_every = 0);
     longint unsigned bytes[8];
@@ -1550,6 +1667,8 @@ module tb_sched;
       "quota_min",
       "quota_min_above_max",
       "quota_unreachable",
+      "fail_stop",
+      "halt_stop",
       "throughput",
       "fair_write",
       "fair_write_records",
@@ -1583,6 +1702,8 @@ module tb_sched;
       "quota_min": test_quota_min();
       "quota_min_above_max": test_quota_min_above_max();
       "quota_unreachable": test_quota_unreachable();
+      "fail_stop": test_fail_stop();
+      "halt_stop": test_halt_stop();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();
