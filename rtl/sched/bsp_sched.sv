@@ -31,6 +31,13 @@ module bsp_sched
     output logic                 issued_valid_o,
     output issued_t              issued_o,
 
+    // Request ends and queue halts that stop a descriptor
+    input logic                     h2d_done_valid_i,
+    input req_done_t                h2d_done_i,
+    input logic                     d2h_done_valid_i,
+    input req_done_t                d2h_done_i,
+    input logic      [NumQueue-1:0] halted_i,
+
     // Translation
     output logic      xlat_req_valid_o,
     input  logic      xlat_req_ready_i,
@@ -115,8 +122,8 @@ module bsp_sched
 
   // Configuration
   logic [NumFunc-1:0][WeightW-1:0] weight;
-  logic [NumFunc-1:0][TagQuotaW-1:0] tag_min, tag_max;
-  logic [NumFunc-1:0][LineQuotaW-1:0] line_min, line_max;
+  logic [NumFunc-1:0][TagQuotaW-1:0] tag_guarantee, tag_max;
+  logic [NumFunc-1:0][LineQuotaW-1:0] line_guarantee, line_max;
   logic [TagCountW-1:0] tag_shared;
   logic [LineCountW-1:0] line_shared;
 
@@ -186,14 +193,14 @@ module bsp_sched
       .reg_req_i,
       .reg_ack_o,
       .reg_rsp_o,
-      .weight_o     (weight),
-      .tag_min_o    (tag_min),
-      .tag_max_o    (tag_max),
-      .line_min_o   (line_min),
-      .line_max_o   (line_max),
-      .tag_shared_o (tag_shared),
-      .line_shared_o(line_shared),
-      .overcommit_o (quota_overcommit_o)
+      .weight_o        (weight),
+      .tag_guarantee_o (tag_guarantee),
+      .tag_max_o       (tag_max),
+      .line_guarantee_o(line_guarantee),
+      .line_max_o      (line_max),
+      .tag_shared_o    (tag_shared),
+      .line_shared_o   (line_shared),
+      .overcommit_o    (quota_overcommit_o)
   );
 
   // Work and contexts
@@ -217,6 +224,9 @@ module bsp_sched
       .scrub_i         (func_scrub_i),
       .epoch_i,
       .func_sb_i,
+      .fail_valid_i    (h2d_done_valid_i && (h2d_done_i.status != ST_OK)),
+      .fail_slot_i     (h2d_done_i.slot),
+      .halted_i,
       .work_valid_i    (work_here[0]),
       .work_i,
       .stage_free_o    (rd_stage_free),
@@ -256,6 +266,9 @@ module bsp_sched
       .scrub_i         (func_scrub_i),
       .epoch_i,
       .func_sb_i,
+      .fail_valid_i    (d2h_done_valid_i && (d2h_done_i.status != ST_OK)),
+      .fail_slot_i     (d2h_done_i.slot),
+      .halted_i,
       .work_valid_i    (work_here[1]),
       .work_i,
       .stage_free_o    (wr_stage_free),
@@ -328,20 +341,20 @@ module bsp_sched
   ) u_quota (
       .clk_i,
       .rst_ni,
-      .tag_min_i      (tag_min),
-      .tag_max_i      (tag_max),
-      .line_min_i     (line_min),
-      .line_max_i     (line_max),
-      .tag_shared_i   (tag_shared),
-      .line_shared_i  (line_shared),
-      .need_lines_i   (rd_lines),
-      .grant_valid_i  (rd_pick_valid),
-      .grant_onehot_i (rd_pick_onehot),
-      .release_valid_i({internal_release_valid, release_valid_i}),
-      .release_i      ({internal_release, release_i}),
-      .min_ok_o       (min_ok),
-      .own_block_o    (own_block),
-      .res_ok_o       (res_ok)
+      .tag_guarantee_i (tag_guarantee),
+      .tag_max_i       (tag_max),
+      .line_guarantee_i(line_guarantee),
+      .line_max_i      (line_max),
+      .tag_shared_i    (tag_shared),
+      .line_shared_i   (line_shared),
+      .need_lines_i    (rd_lines),
+      .grant_valid_i   (rd_pick_valid),
+      .grant_onehot_i  (rd_pick_onehot),
+      .release_valid_i ({internal_release_valid, release_valid_i}),
+      .release_i       ({internal_release, release_i}),
+      .min_ok_o        (min_ok),
+      .own_block_o     (own_block),
+      .res_ok_o        (res_ok)
   );
 
   bsp_sched_drr #(
