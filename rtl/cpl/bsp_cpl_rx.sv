@@ -213,7 +213,7 @@ module bsp_cpl_rx
     avail = {length_dw, 2'b00} - 13'(s0_hdr.lower_addr[1:0]);
     s0_info.tag_ok = ({8'b0, s0_hdr.tag} < 16'(NumTag));
     s0_info.success = (s0_hdr.status == CPL_SC);
-    s0_info.unsupported = (s0_hdr.status == CPL_UR);
+    s0_info.unsupported = (s0_hdr.status == CPL_UR) || (s0_hdr.status == CPL_CRS);
     s0_info.fmt_ok = (s0_hdr.dw0.kind == TypeCpl)
                      && (!s0_info.success || s0_hdr.dw0.fmt == FmtData3);
     s0_info.poison = s0_hdr.dw0.ep;

@@ -12,6 +12,8 @@ module tb_cpl;
   localparam int WalkTimeout = 5 % NumWalker;
   localparam int FetchPoison = 7 % NumFetchTag;
   localparam int FetchTimeout = 9 % NumFetchTag;
+  localparam int WalkCrs = (WalkUr + 1) % NumWalker;
+  localparam int FetchCrs = (FetchPoison + 1) % NumFetchTag;
 
   function automatic int fn(int f);
     return f % NumFunc;
@@ -940,7 +942,7 @@ module tb_cpl;
     dev_next += 1024;
     data_read(fn(3), 64'h3000_2040, 100, dev_next, SEND_CA, ST_CPL_CA);
     dev_next += 1024;
-    data_read(fn(3), 64'h3000_3000, 64, dev_next, SEND_CRS, ST_CPL_CA);
+    data_read(fn(3), 64'h3000_3000, 64, dev_next, SEND_CRS, ST_CPL_UR);
     dev_next += 1024;
     data_read(fn(3), 64'h3000_4000, 128, dev_next, SEND_NORMAL, ST_OK);
     dev_next += 1024;
@@ -974,12 +976,36 @@ module tb_cpl;
       issue(TC_FETCH, fn(5), 1, FetchPoison, r.host, 0, 96, 0, tag);
       reqs[tag] = r;
       plan_completions(tag, r, SEND_POISON_FIRST);
+
+      // Send CRS to a walk and a fetch
+      r.tclass = TC_WALK;
+      r.func = 0;
+      r.qnum = 0;
+      r.owner = WalkCrs;
+      r.host = 64'h4000_2000;
+      r.len = 64;
+      issue(TC_WALK, 0, 0, WalkCrs, r.host, 0, 64, 0, tag);
+      reqs[tag] = r;
+      plan_completions(tag, r, SEND_CRS);
+      r.tclass = TC_FETCH;
+      r.func = fn(6);
+      r.qnum = 2;
+      r.owner = FetchCrs;
+      r.host = 64'h4000_3040;
+      r.len = 128;
+      issue(TC_FETCH, fn(6), 2, FetchCrs, r.host, 0, 128, 0, tag);
+      reqs[tag] = r;
+      plan_completions(tag, r, SEND_CRS);
     end
     wait_idle(20000);
     if (faults(FK_CPL_POISON) - base_faults[FK_CPL_POISON] != 2) error("poison faults");
-    if (faults(FK_CPL_UR) - base_faults[FK_CPL_UR] != 2) error("UR faults");
-    if (faults(FK_CPL_CA) - base_faults[FK_CPL_CA] != 2) error("CA faults");
+    if (faults(FK_CPL_UR) - base_faults[FK_CPL_UR] != 5) error("UR faults");
+    if (faults(FK_CPL_CA) - base_faults[FK_CPL_CA] != 1) error("CA faults");
     if (!walk_done.exists(WalkUr) || !walk_err[WalkUr]) error("walk UR not reported");
+    if (!walk_done.exists(WalkCrs) || !walk_err[WalkCrs]) error("walk CRS not reported");
+    if (!fetch_done.exists(FetchCrs) || fetch_status[FetchCrs] != ST_CPL_UR) begin
+      error("fetch CRS not reported as UR");
+    end
     if (!fetch_done.exists(
             FetchPoison
         ) || !fetch_err[FetchPoison] || fetch_status[FetchPoison] != ST_POISON) begin
