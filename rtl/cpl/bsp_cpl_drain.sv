@@ -99,7 +99,7 @@ module bsp_cpl_drain
   tag_info_t p2_info_q, p3_info_q;
   aperture_t p2_aperture_q;
   dev_addr_t p3_addr_q;
-  logic [DevAddrW:0] p3_room_q;
+  logic [DevAddrW+1:0] p3_room_q;
   shape_t p4_q;
   logic [2:0] in_prep;
   logic to_purge;
@@ -202,8 +202,8 @@ module bsp_cpl_drain
       p3_entry_q <= p2_entry_q;
       p3_purge_q <= p2_purge_q;
       p3_info_q  <= p2_info_q;
-      p3_room_q  <= {1'b0, p2_aperture_q.size} - {1'b0, p2_info_q.dev_off};
-      p3_addr_q  <= p2_aperture_q.base + p2_info_q.dev_off;
+      p3_room_q  <= {2'b0, p2_aperture_q.size} - {1'b0, p2_info_q.dev_off};
+      p3_addr_q  <= p2_aperture_q.base + p2_info_q.dev_off[DevAddrW-1:0];
     end
   end
 
@@ -226,11 +226,11 @@ module bsp_cpl_drain
           info: p3_info_q,
           request_inside:
           !
-          p3_room_q[DevAddrW]
+          p3_room_q[DevAddrW+1]
           && (
           big_room || p3_room_q[12:0] >= 13'(p3_info_q.len)
           ),
-          first_inside: !p3_room_q[DevAddrW] && (big_room || p3_room_q[12:0] >= first_bytes),
+          first_inside: !p3_room_q[DevAddrW+1] && (big_room || p3_room_q[12:0] >= first_bytes),
           addr: p3_addr_q,
           nbeats: BeatCountW'(last_off[10:6]) + 1'b1,
           to_page: 7'd64 - 7'(p3_addr_q[11:6]),
@@ -295,7 +295,7 @@ module bsp_cpl_drain
         qnum: p4_q.info.qnum,
         status: status,
         bursts: discard ? 2'd0 : ((aw_d.second_burst != '0) ? 2'd2 : 2'd1),
-        addr: p4_q.info.dev_off
+        addr: p4_q.info.dev_off[DevAddrW-1:0]
     };
 
     purge_d = '{

@@ -88,7 +88,7 @@ package bsp_cpl_pkg;
     slot_t slot;
     req_len_t len;
     logic [11:0] host_lo;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
   } tag_info_t;
 
   // Sweep action

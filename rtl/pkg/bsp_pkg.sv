@@ -103,6 +103,10 @@ package bsp_pkg;
   typedef logic [DevAddrW-1:0] dev_addr_t;
   typedef logic [ReqLenW-1:0] req_len_t;
 
+  // Device offset of a descriptor or request. The top bit is set for an offset at or above
+  // 2^DevAddrW and stays set as the offset advances, which fails the aperture check.
+  typedef logic [DevAddrW:0] dev_off_t;
+
   // Directions
   typedef enum logic [1:0] {
     DIR_H2D = 2'd0,
@@ -323,7 +327,7 @@ package bsp_pkg;
     req_len_t len;
     logic [11:0] host_lo;
     host_addr_t host_addr;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     logic dropped;
   } rd_issue_t;
 
@@ -363,7 +367,7 @@ package bsp_pkg;
     slot_t slot;
     dir_e dir;
     host_addr_t host_iova;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     logic [DescLenW-1:0] length;
   } work_t;
 
@@ -389,7 +393,7 @@ package bsp_pkg;
     func_t xfunc;
     logic write_ok;
     host_addr_t host_addr;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     req_len_t len;
   } wr_req_t;
 

@@ -143,7 +143,7 @@ module bsp_queue_fetch
   logic desc_bad, desc_zero, desc_keep;
   logic [63:0] desc_addr;
   logic intake_free;
-  dev_addr_t dev_off;
+  dev_off_t dev_off;
 
   // Find the lowest entry in each state
   function automatic fetch_id_t lowest(logic [NumFetchTag-1:0] vec);
@@ -390,8 +390,8 @@ module bsp_queue_fetch
     desc_keep = !desc_bad && !desc_zero && !discard_rest_q;
     desc_addr = {iova_q[cur_id_q][63:8], cur_index[2:0], 5'b0};
 
-    // An offset past the device address width is saturated so the aperture check fails
-    dev_off = (desc.dev_off[63:DevAddrW] != '0) ? '1 : desc.dev_off[DevAddrW-1:0];
+    // Mark an offset past the device address width
+    dev_off = {desc.dev_off[63:DevAddrW] != '0, desc.dev_off[DevAddrW-1:0]};
   end
 
   // Step the intake

@@ -96,7 +96,7 @@ package bsp_queue_pkg;
     logic done;
     status_e status;
     logic [63:0] host_iova;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     logic [DescLenW-1:0] length;
     logic [31:0] cookie;
   } slot_write_t;
@@ -105,7 +105,7 @@ package bsp_queue_pkg;
   typedef struct packed {
     qid_t qid;
     logic [63:0] host_iova;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     logic [DescLenW-1:0] length;
   } work_entry_t;
 

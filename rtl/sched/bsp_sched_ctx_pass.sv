@@ -89,7 +89,7 @@ module bsp_sched_ctx_pass
     ctx_desc_t desc;
     xlat_leaf_t leaf;
     host_addr_t host;
-    dev_addr_t dev;
+    dev_off_t dev;
     req_len_t len;
     logic [9:0] split;
     logic [DescLenW-1:0] remain_after;
@@ -162,6 +162,9 @@ module bsp_sched_ctx_pass
   // Add the high address halves and size the request
   logic [9:0] s2_split;
   req_len_t s2_len;
+  logic [DevAddrW-32:0] s2_dev_hi;
+
+  assign s2_dev_hi = {1'b0, s2_q.desc.dev_off[DevAddrW-1:32]} + (DevAddrW - 31)'(s2_q.dev_lo[32]);
 
   assign s2_split = split_bytes(
       D2h ? func_sb_i[s2_q.base.func].mps : func_sb_i[s2_q.base.func].mrrs
@@ -179,7 +182,9 @@ module bsp_sched_ctx_pass
       s3_q.desc <= s2_q.desc;
       s3_q.leaf <= s2_q.leaf;
       s3_q.host <= {s2_q.desc.host_iova[63:32] + 32'(s2_q.host_lo[32]), s2_q.host_lo[31:0]};
-      s3_q.dev <= {s2_q.desc.dev_off[47:32] + 16'(s2_q.dev_lo[32]), s2_q.dev_lo[31:0]};
+      // Keep the mark past the device address width once the offset carries into it
+      s3_q.dev <= {s2_q.desc.dev_off[DevAddrW] || s2_dev_hi[DevAddrW-32],
+                   s2_dev_hi[DevAddrW-33:0], s2_q.dev_lo[31:0]};
       s3_q.len <= s2_len;
       s3_q.split <= s2_split;
 

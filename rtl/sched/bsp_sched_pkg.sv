@@ -32,7 +32,7 @@ package bsp_sched_pkg;
     queue_t qnum;
     slot_t slot;
     host_addr_t host_iova;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     logic [DescLenW-1:0] length;
   } ctx_desc_t;
 
@@ -50,7 +50,7 @@ package bsp_sched_pkg;
     func_t xfunc;
     logic perm_ok;
     host_addr_t host_addr;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     req_len_t len;
     logic [ReqLinesW-1:0] lines;
     hdr_t hdr;

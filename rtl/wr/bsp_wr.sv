@@ -71,7 +71,7 @@ module bsp_wr
     func_t xfunc;
     logic write_ok;
     host_addr_t host_addr;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     req_len_t len;
     logic [BeatCountW-1:0] out_beats;
   } job_t;
@@ -152,7 +152,7 @@ module bsp_wr
   // Check stage one: sums
   logic sum_valid_q;
   job_t sum_job_q;
-  logic [DevAddrW:0] sum_end_q;
+  logic [DevAddrW+1:0] sum_end_q;
   dev_addr_t sum_axi_addr_q;
   dev_addr_t sum_size_q;
   logic sum_ready;
@@ -170,8 +170,8 @@ module bsp_wr
   always_ff @(posedge clk_i) begin
     if (in_fifo_pop) begin
       sum_job_q <= in_fifo_job;
-      sum_end_q <= (DevAddrW + 1)'(in_fifo_job.dev_off) + (DevAddrW + 1)'(in_fifo_job.len);
-      sum_axi_addr_q <= aperture_i[in_fifo_job.func].base + in_fifo_job.dev_off;
+      sum_end_q <= (DevAddrW + 2)'(in_fifo_job.dev_off) + (DevAddrW + 2)'(in_fifo_job.len);
+      sum_axi_addr_q <= aperture_i[in_fifo_job.func].base + in_fifo_job.dev_off[DevAddrW-1:0];
       sum_size_q <= aperture_i[in_fifo_job.func].size;
     end
   end
@@ -204,7 +204,7 @@ module bsp_wr
   always_ff @(posedge clk_i) begin
     if (sum_valid_q && chk_ready) begin
       chk_job_q.job <= sum_job_q;
-      chk_job_q.failed <= (sum_end_q > (DevAddrW + 1)'(sum_size_q));
+      chk_job_q.failed <= (sum_end_q > (DevAddrW + 2)'(sum_size_q));
       chk_job_q.dropped <= 1'b0;
       chk_job_q.cut <= 1'b0;
       chk_job_q.in_beats <= in_beats;
@@ -452,7 +452,7 @@ module bsp_wr
       fault_o.func  <= emit_job.job.func;
       fault_o.qnum  <= emit_job.job.qnum;
       fault_o.kind  <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
-      fault_o.addr  <= host_addr_t'(emit_job.job.dev_off);
+      fault_o.addr  <= host_addr_t'(emit_job.job.dev_off[DevAddrW-1:0]);
     end
   end
 

@@ -158,6 +158,7 @@ module tb_cpl;
   bit slot_either[int];
   int teardown_drops = 0;
   int fault_count[16];
+  longint aperture_addr[$];
   int lines_out = 0;
   int tags_out[NumFunc];
   int lines_issued[NumFunc];
@@ -199,6 +200,9 @@ module tb_cpl;
     if (rst_ni) begin
       for (int p = 0; p < 2; p++) begin
         if (fault_valid_o[p]) fault_count[fault_o[p].kind]++;
+        if (fault_valid_o[p] && fault_o[p].kind == FK_APERTURE) begin
+          aperture_addr.push_back(longint'(fault_o[p].addr));
+        end
         if (release_valid_o[p]) begin
           lines_released[release_o[p].func] += release_o[p].lines;
           tags_released[release_o[p].func] += release_o[p].tag;
@@ -405,7 +409,7 @@ module tb_cpl;
         len: req_len_t'(len),
         host_lo: host[11:0],
         host_addr: host_addr_t'(host),
-        dev_off: dev_addr_t'(dev_off),
+        dev_off: {dev_off[63:DevAddrW] != '0, dev_off[DevAddrW-1:0]},
         dropped: 1'b0
     };
     if (tclass == TC_DATA) begin
@@ -1119,6 +1123,23 @@ module tb_cpl;
     if (faults(FK_APERTURE) - base_faults[FK_APERTURE] != 2) error("aperture faults");
     if (faults(FK_AXI_WR) - base_faults[FK_AXI_WR] != 1) error("AXI fault");
     check("cpl_aperture_axi_error", 1'b1);
+
+    // Offsets at and past 2^48 fail and log their low 48 bits
+    $display("Test: offsets past the device address width");
+    base_faults = fault_count;
+    aperture_addr.delete();
+    data_read(fn(6), 64'h6100_0000, 256, 64'h0100_0000_0000_0064, SEND_NORMAL, ST_APERTURE);
+    data_read(fn(6), 64'h6100_1000, 64, 64'h0001_0000_0000_0000, SEND_NORMAL, ST_APERTURE);
+    data_read(fn(6), 64'h6100_2000, 128, 64'hffff_ffff_ffff_ffc0, SEND_NORMAL, ST_APERTURE);
+    data_read(fn(6), 64'h6100_3000, 256, 64'h0000_ffff_ffff_ff80, SEND_NORMAL, ST_APERTURE);
+    wait_idle(10000);
+    if (faults(FK_APERTURE) - base_faults[FK_APERTURE] != 4) error("aperture faults");
+    aperture_addr.sort();
+    if (aperture_addr.size() != 4 || aperture_addr[0] != 64'h0 || aperture_addr[1] != 64'h64
+        || aperture_addr[2] != 64'hffff_ffff_ff80 || aperture_addr[3] != 64'hffff_ffff_ffc0) begin
+      error("aperture fault addresses");
+    end
+    check("cpl_aperture_past_width", 1'b1);
 
     // Teardown discards arriving data
     $display("Test: teardown");
