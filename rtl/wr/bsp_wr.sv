@@ -61,6 +61,8 @@ module bsp_wr
   localparam int unsigned UsedW = StageW + 1;
   localparam int unsigned HoldW = 7;
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned EmitDepth = 16;
+  localparam int unsigned FlightW = $clog2(EmitDepth + 1);
 
   // Request as it moves through the path
   typedef struct packed {
@@ -228,8 +230,14 @@ module bsp_wr
   logic chk_take;
   logic ar_live, ar_cut, ar_fire, ar_last, ar_done;
   read_job_t ar_out;
+  logic [FlightW-1:0] flight_q;
+  logic emit_pop;
 
-  assign chk_take  = chk_valid_q && rd_fifo_ready && !ar_busy_q;
+  // Start a read only when the emit queue can take every request already past this point. A
+  // request whose data has all arrived then always leaves the read stage, so the AXI read data
+  // channel never waits on RQ.
+  assign chk_take  = chk_valid_q && rd_fifo_ready && !ar_busy_q
+                     && (flight_q != FlightW'(EmitDepth));
   assign chk_ready = !chk_valid_q || chk_take;
 
   // Present no burst of a function in teardown. A burst once presented stays until taken, as AXI
@@ -282,6 +290,12 @@ module bsp_wr
 
   always_ff @(posedge clk_i) begin
     if (chk_take) ar_job_q <= chk_job_q;
+  end
+
+  // Count requests from read start to emit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flight_q <= '0;
+    else flight_q <= flight_q + FlightW'(chk_take) - FlightW'(emit_pop);
   end
 
   assign axi_arid_o = '0;
@@ -377,12 +391,12 @@ module bsp_wr
   end
 
   // Requests ready to leave
-  logic emit_valid, emit_pop;
+  logic emit_valid;
   emit_job_t emit_job;
 
   bsp_fifo #(
       .Width($bits(emit_job_t)),
-      .Depth(QueueDepth)
+      .Depth(EmitDepth)
   ) u_emit_fifo (
       .clk_i,
       .rst_ni,
@@ -642,6 +656,7 @@ module bsp_wr
               axi_arvalid_o && !ar_shown_q |-> !func_teardown_i[ar_job_q.job.func])
   `BSP_ASSERT(ArShownHeld, ar_shown_q |-> axi_arvalid_o)
   `BSP_ASSERT(ArDoneHasRoom, ar_done |-> rd_fifo_ready)
+  `BSP_ASSERT(RdDoneHasRoom, rd_valid |-> emit_fifo_ready)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
   `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
 
