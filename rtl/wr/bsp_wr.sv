@@ -61,6 +61,8 @@ module bsp_wr
   localparam int unsigned UsedW = StageW + 1;
   localparam int unsigned HoldW = 7;
   localparam int unsigned QueueDepth = 8;
+  localparam int unsigned EmitDepth = 16;
+  localparam int unsigned FlightW = $clog2(EmitDepth + 1);
 
   // Request as it moves through the path
   typedef struct packed {
@@ -71,7 +73,7 @@ module bsp_wr
     func_t xfunc;
     logic write_ok;
     host_addr_t host_addr;
-    dev_addr_t dev_off;
+    dev_off_t dev_off;
     req_len_t len;
     logic [BeatCountW-1:0] out_beats;
   } job_t;
@@ -152,7 +154,7 @@ module bsp_wr
   // Check stage one: sums
   logic sum_valid_q;
   job_t sum_job_q;
-  logic [DevAddrW:0] sum_end_q;
+  logic [DevAddrW+1:0] sum_end_q;
   dev_addr_t sum_axi_addr_q;
   dev_addr_t sum_size_q;
   logic sum_ready;
@@ -170,8 +172,8 @@ module bsp_wr
   always_ff @(posedge clk_i) begin
     if (in_fifo_pop) begin
       sum_job_q <= in_fifo_job;
-      sum_end_q <= (DevAddrW + 1)'(in_fifo_job.dev_off) + (DevAddrW + 1)'(in_fifo_job.len);
-      sum_axi_addr_q <= aperture_i[in_fifo_job.func].base + in_fifo_job.dev_off;
+      sum_end_q <= (DevAddrW + 2)'(in_fifo_job.dev_off) + (DevAddrW + 2)'(in_fifo_job.len);
+      sum_axi_addr_q <= aperture_i[in_fifo_job.func].base + in_fifo_job.dev_off[DevAddrW-1:0];
       sum_size_q <= aperture_i[in_fifo_job.func].size;
     end
   end
@@ -204,7 +206,7 @@ module bsp_wr
   always_ff @(posedge clk_i) begin
     if (sum_valid_q && chk_ready) begin
       chk_job_q.job <= sum_job_q;
-      chk_job_q.failed <= (sum_end_q > (DevAddrW + 1)'(sum_size_q));
+      chk_job_q.failed <= (sum_end_q > (DevAddrW + 2)'(sum_size_q));
       chk_job_q.dropped <= 1'b0;
       chk_job_q.cut <= 1'b0;
       chk_job_q.in_beats <= in_beats;
@@ -228,8 +230,14 @@ module bsp_wr
   logic chk_take;
   logic ar_live, ar_cut, ar_fire, ar_last, ar_done;
   read_job_t ar_out;
+  logic [FlightW-1:0] flight_q;
+  logic emit_pop;
 
-  assign chk_take  = chk_valid_q && rd_fifo_ready && !ar_busy_q;
+  // Start a read only when the emit queue can take every request already past this point. A
+  // request whose data has all arrived then always leaves the read stage, so the AXI read data
+  // channel never waits on RQ.
+  assign chk_take  = chk_valid_q && rd_fifo_ready && !ar_busy_q
+                     && (flight_q != FlightW'(EmitDepth));
   assign chk_ready = !chk_valid_q || chk_take;
 
   // Present no burst of a function in teardown. A burst once presented stays until taken, as AXI
@@ -282,6 +290,12 @@ module bsp_wr
 
   always_ff @(posedge clk_i) begin
     if (chk_take) ar_job_q <= chk_job_q;
+  end
+
+  // Count requests from read start to emit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flight_q <= '0;
+    else flight_q <= flight_q + FlightW'(chk_take) - FlightW'(emit_pop);
   end
 
   assign axi_arid_o = '0;
@@ -377,12 +391,12 @@ module bsp_wr
   end
 
   // Requests ready to leave
-  logic emit_valid, emit_pop;
+  logic emit_valid;
   emit_job_t emit_job;
 
   bsp_fifo #(
       .Width($bits(emit_job_t)),
-      .Depth(QueueDepth)
+      .Depth(EmitDepth)
   ) u_emit_fifo (
       .clk_i,
       .rst_ni,
@@ -452,7 +466,7 @@ module bsp_wr
       fault_o.func  <= emit_job.job.func;
       fault_o.qnum  <= emit_job.job.qnum;
       fault_o.kind  <= (emit_job.status == ST_APERTURE) ? FK_APERTURE : FK_AXI_RD;
-      fault_o.addr  <= host_addr_t'(emit_job.job.dev_off);
+      fault_o.addr  <= host_addr_t'(emit_job.job.dev_off[DevAddrW-1:0]);
     end
   end
 
@@ -642,6 +656,7 @@ module bsp_wr
               axi_arvalid_o && !ar_shown_q |-> !func_teardown_i[ar_job_q.job.func])
   `BSP_ASSERT(ArShownHeld, ar_shown_q |-> axi_arvalid_o)
   `BSP_ASSERT(ArDoneHasRoom, ar_done |-> rd_fifo_ready)
+  `BSP_ASSERT(RdDoneHasRoom, rd_valid |-> emit_fifo_ready)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
   `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
 
