@@ -32,7 +32,7 @@ module bsp_xlat_regs
 
   ppn_t [NumFunc-1:0] root_q;
   xlat_ctrl_t [NumFunc-1:0] ctrl_q;
-  host_addr_t inv_addr_q;
+  logic [HostAddrW-PageShift-1:0] inv_page_q;
   logic overflow_q;
   logic ack_q;
   reg_rsp_t rsp_q;
@@ -43,7 +43,7 @@ module bsp_xlat_regs
   logic [RegAddrW-1:0] func_offset;
   func_t func;
   logic [5:0] field;
-  logic [63:0] root_word, ctrl_word, status_word;
+  logic [63:0] root_word, ctrl_word, inv_word, status_word;
   logic [63:0] rdata;
   logic err;
   logic cmd_push, cmd_ready;
@@ -72,6 +72,7 @@ module bsp_xlat_regs
     7'b0,
     ctrl_q[func].bypass
   };
+  assign inv_word = {inv_page_q, 12'b0};
   assign status_word = {
     15'b0, overflow_q, done_count_i, 4'b0, 4'(InvQueueDepth - int'(cmd_count)), 32'b0
   };
@@ -81,7 +82,7 @@ module bsp_xlat_regs
     err   = 1'b0;
     if (func_hit && field == MfXlatRoot) rdata = root_word;
     else if (func_hit && field == MfXlatCtrl) rdata = ctrl_word;
-    else if (reg_req_i.mgmt && reg_req_i.addr == MgInvAddr) rdata = inv_addr_q;
+    else if (reg_req_i.mgmt && reg_req_i.addr == MgInvAddr) rdata = inv_word;
     else if (reg_req_i.mgmt && reg_req_i.addr == MgInvCmd) rdata = status_word;
     else err = 1'b1;
   end
@@ -92,7 +93,7 @@ module bsp_xlat_regs
   assign cmd_in.scope = inv_scope_e'(reg_req_i.wdata[1:0]);
   assign cmd_in.func = func_t'(reg_req_i.wdata[13:8]);
   assign cmd_in.pages_minus_one = reg_req_i.wdata[31:16];
-  assign cmd_in.first = inv_addr_q[IovaW-1:PageShift];
+  assign cmd_in.first = inv_page_q[IovaW-PageShift-1:0];
 
   bsp_fifo #(
       .Width($bits(inv_cmd_t)),
@@ -115,7 +116,7 @@ module bsp_xlat_regs
     if (!rst_ni) begin
       root_q <= '0;
       ctrl_q <= '0;
-      inv_addr_q <= '0;
+      inv_page_q <= '0;
       overflow_q <= 1'b0;
     end else if (access && write && !err) begin
       if (func_hit && field == MfXlatRoot) begin
@@ -131,7 +132,8 @@ module bsp_xlat_regs
                                                      : ctrl_q[func].cap_upper;
       end
       if (!func_hit && reg_req_i.addr == MgInvAddr) begin
-        inv_addr_q <= (inv_addr_q & ~byte_mask) | (reg_req_i.wdata & byte_mask);
+        inv_page_q <= (HostAddrW - PageShift)'(
+            ((inv_word & ~byte_mask) | (reg_req_i.wdata & byte_mask)) >> PageShift);
       end
       if (!func_hit && reg_req_i.addr == MgInvCmd) begin
         // A refused push wins over a clear in the same write, so no refusal is lost
