@@ -376,7 +376,7 @@ module bsp_regs
   // Queue the completion of a non-posted request
   always_comb begin
     cc_in = '0;
-    cc_in.func = cur_q.req.func;
+    cc_in.func = cur_q.target;
     cc_in.cpl = cur_q.cpl;
     unique case (cur_q.action)
       ACT_UNIT: begin
