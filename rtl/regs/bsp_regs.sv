@@ -394,6 +394,12 @@ module bsp_regs
 
   assign cc_push = cur_done && !cur_q.posted;
 
+  // Name the queue only for its own registers
+  logic queue_reg;
+
+  assign queue_reg = (cur_q.unit == RU_QUEUE) && (cur_q.offset < QueueRegEnd)
+                     && !cur_q.offset[5] && (cur_q.offset[15:6] < 10'(QueuesPerFunc));
+
   // Log posted requests that were refused
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -405,7 +411,7 @@ module bsp_regs
       if (cur_done) begin
         fault_o.func <= cur_q.target;
         fault_o.qnum <= '0;
-        if (cur_q.unit == RU_QUEUE && cur_q.offset < QueueRegEnd) begin
+        if (queue_reg) begin
           fault_o.qnum <= queue_t'(cur_q.offset >> $clog2(FnQueueStride));
         end
         fault_o.kind <= FK_MMIO;
