@@ -5,7 +5,8 @@
 module bsp_func
   import bsp_pkg::*;
 #(
-  parameter int unsigned NumFaultSrc = 9
+  parameter int unsigned NumFaultSrc = 9,
+  parameter logic [NumFaultSrc-1:0] RegFaultSrc = '0
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -195,9 +196,11 @@ module bsp_func
 
   // Register bus
 
+  logic [NumFaultSrc-1:0] event_valid_q;
   logic [15:0] block_offset;
   func_t      block_func;
   logic       in_block;
+  logic       reg_fault_busy;
   logic       take;
   logic [63:0] strobe_mask;
   logic       fn_fault_sel;
@@ -216,7 +219,10 @@ module bsp_func
   logic [31:0] overflow;
   logic       unused_block_bits;
 
-  assign take = reg_valid_i;
+  // Hold an access while a fault raised by an earlier register write is on its way, so the access
+  // finds it in the status and the log
+  assign reg_fault_busy = |((fault_valid_i | event_valid_q) & RegFaultSrc);
+  assign take = reg_valid_i && !reg_fault_busy;
   assign block_offset = reg_req_i.addr - MgFuncBase;
   assign block_func = block_offset[6+:FuncW];
   assign in_block = (reg_req_i.addr >= MgFuncBase)
@@ -285,7 +291,6 @@ module bsp_func
 
   // Fault status
 
-  logic [NumFaultSrc-1:0] event_valid_q;
   fault_t [NumFaultSrc-1:0] event_q;
   kind_mask_t status_set [NumFunc];
   kind_mask_t status_clear [NumFunc];

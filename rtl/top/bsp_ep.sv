@@ -97,6 +97,9 @@ module bsp_ep
 
   localparam int unsigned NumFaultSrc = 9;
 
+  // Fault sources that a register write can raise: the front end and both queue outputs
+  localparam logic [NumFaultSrc-1:0] RegFaultSrc = 9'b0_0000_0111;
+
   // Initialization
   logic queue_init_done, xlat_init_done, sched_init_done, cpl_init_done;
   logic wr_init_done, msix_init_done, func_init_done;
@@ -501,7 +504,8 @@ module bsp_ep
   );
 
   bsp_func #(
-    .NumFaultSrc(NumFaultSrc)
+    .NumFaultSrc(NumFaultSrc),
+    .RegFaultSrc(RegFaultSrc)
   ) u_func (
     .clk_i,
     .rst_ni,
