@@ -35,11 +35,13 @@ module bsp_func
   output func_mask_t                    func_bme_o,
   output func_mask_t                    func_mse_o,
   output func_mask_t                    func_teardown_o,
+  output func_mask_t                    func_teardown_start_o,
   output func_mask_t                    func_scrub_o,
   output func_sb_t [NumFunc-1:0]        func_sb_o,
   output aperture_t [NumFunc-1:0]       aperture_o,
 
   // Teardown drain
+  input  func_mask_t                    regs_busy_i,
   input  func_mask_t                    queue_busy_i,
   input  func_mask_t                    sched_busy_i,
   input  func_mask_t                    cpl_busy_i,
@@ -153,7 +155,7 @@ module bsp_func
       start[f] = scrub_start[f] || (bme_last_q[f] && !bme_q[f]);
     end
     drained = active_q & ~finish_q & (inv_seen_q | inv_done_i)
-              & ~queue_busy_i & ~sched_busy_i & ~cpl_busy_i & ~wr_busy_i;
+              & ~regs_busy_i & ~queue_busy_i & ~sched_busy_i & ~cpl_busy_i & ~wr_busy_i;
 
     // A PF FLR finishes after every other teardown
     if (want_flr_q[0] && ((active_q & ~finish_q) >> 1) != '0) drained[0] = 1'b0;
@@ -190,6 +192,7 @@ module bsp_func
   end
 
   assign func_teardown_o = active_q;
+  assign func_teardown_start_o = start;
   assign inv_req_o = active_q & ~finish_q & ~inv_seen_q;
   assign func_scrub_o = finish_q & want_scrub_q;
   assign sb_flr_done_o = finish_q & want_flr_q;
@@ -366,6 +369,7 @@ module bsp_func
   `BSP_ASSERT(FuncPfAlwaysEnabled, func_enabled_o[0])
   `BSP_ASSERT_KNOWN(FuncTeardownKnown, func_teardown_o)
   `BSP_ASSERT_KNOWN(FuncAckKnown, reg_ack_o)
+  `BSP_ASSERT(FuncStartEntersTeardown, (($past(func_teardown_start_o) & ~func_teardown_o) == '0))
   `BSP_COVER(FuncCoverSeveralTeardowns, !$onehot0(active_q))
 `endif
 

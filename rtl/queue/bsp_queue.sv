@@ -23,6 +23,7 @@ module bsp_queue
     input func_mask_t func_scrub_i,
     input func_sb_t [NumFunc-1:0] func_sb_i,
     input func_mask_t epoch_i,
+    input func_mask_t regs_busy_i,
 
     // Translation
     output logic      xlat_req_valid_o,
@@ -142,6 +143,7 @@ module bsp_queue
       .func_bme_i,
       .func_teardown_i,
       .func_scrub_i,
+      .regs_busy_i,
       .fetch_room_i    (fetch_room),
       .fetch_cap_i     (fetch_limit),
       .fetch_allow_i   (slot_allow),

@@ -20,6 +20,7 @@ module bsp_queue_state
     input func_mask_t func_bme_i,
     input func_mask_t func_teardown_i,
     input func_mask_t func_scrub_i,
+    input func_mask_t regs_busy_i,
 
     // Fetch issue
     input  func_mask_t                               fetch_room_i,
@@ -102,6 +103,9 @@ module bsp_queue_state
   qid_t reg_qid;
   logic [2:0] reg_word;
 
+  // Bus mastering in register order
+  func_mask_t bme_last_q, bme_hold, bme_hold_q, bme_release, bme_ordered;
+
   // Doorbell
   logic bell_apply, bell_fault;
   qid_t bell_qid;
@@ -177,8 +181,7 @@ module bsp_queue_state
     bell_tail  = reg_q.wdata[15:0];
     bell_apply = 1'b0;
     bell_fault = 1'b0;
-    if (reg_state_q == RS_DECODE && reg_is_bell && reg_q.write && reg_q.wstrb[3:0] != '0
-        && !func_teardown_i[reg_q.func]) begin
+    if (reg_state_q == RS_DECODE && reg_is_bell && reg_q.write && reg_q.wstrb[3:0] != '0) begin
       if (reg_q.wstrb[1:0] != 2'b11 || !enable[bell_qid] || (bell_tail & ~ring_mask(
               log2[bell_qid]
           )) != '0) begin
@@ -434,11 +437,28 @@ module bsp_queue_state
       .clear_nonempty_o (clear_nonempty)
   );
 
+  // Hold a bus-master clear back from the flags while register writes taken before it are still
+  // on their way, so a queue enabled or restarted by them is halted as if they came first. The
+  // flags see a low cycle on release even if bus mastering has come back by then.
+  assign bme_hold = ((bme_last_q & ~func_bme_i) | bme_hold_q) & regs_busy_i;
+  assign bme_release = bme_hold_q & ~regs_busy_i;
+  assign bme_ordered = (func_bme_i | bme_hold) & ~bme_release;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bme_last_q <= '0;
+      bme_hold_q <= '0;
+    end else begin
+      bme_last_q <= func_bme_i;
+      bme_hold_q <= bme_hold;
+    end
+  end
+
   // Keep the flags of every queue
   bsp_queue_flags u_flags (
       .clk_i,
       .rst_ni,
-      .func_bme_i,
+      .func_bme_i      (bme_ordered),
       .func_scrub_i,
       .bell_apply_i    (bell_apply),
       .bell_qid_i      (bell_qid),

@@ -35,6 +35,8 @@ module bsp_regs
   input  func_mask_t                func_enabled_i,
   input  func_mask_t                func_mse_i,
   input  func_mask_t                func_teardown_i,
+  input  func_mask_t                func_teardown_start_i,
+  output func_mask_t                func_busy_o,
 
   // Global status
   input  logic                      quota_overcommit_i,
@@ -46,6 +48,7 @@ module bsp_regs
 
   localparam int unsigned ReqDepth = 4;
   localparam int unsigned NpCountW = $clog2(NpCredits + 1);
+  localparam int unsigned HeldW = $clog2(ReqDepth + 3);
   localparam logic [15:0] QueueRegEnd = 16'h0400;
   localparam logic [15:0] DoorbellEnd = 16'h1080;
   localparam logic [15:0] MsixTableEnd = 16'h2100;
@@ -79,6 +82,7 @@ module bsp_regs
     reg_req_t    req;
     cpl_info_t   cpl;
     func_t       target;
+    logic        counted;
     logic [15:0] offset;
   } mmio_t;
 
@@ -139,6 +143,10 @@ module bsp_regs
   logic [BarW-1:0] cap_bar_q;
   logic       cap_multi_q;
   logic [63:0] cap_qword_q;
+  logic       cap_state_ok_q;
+  logic       cap_counted_q;
+  logic       cq_counted;
+  logic       cq_state_ok;
   logic       req_in_ready;
   logic       req_push;
   host_addr_t cq_addr;
@@ -154,6 +162,11 @@ module bsp_regs
                       && (skip_q || ((!cap_valid_q || req_in_ready) && !(cq_np_start && !cq_np_ok_o)));
   assign cq_take = cq_valid_i && cq_ready_o;
   assign cq_take_sop = cq_take && cq_i.sop && !skip_q;
+
+  // Judge the function state at acceptance. A request taken before a teardown starts is applied
+  // even when it leaves the request queue later, and the teardown waits for it.
+  assign cq_counted = !func_teardown_i[cq_i.func] && !func_teardown_start_i[cq_i.func];
+  assign cq_state_ok = cq_counted && func_enabled_i[cq_i.func] && func_mse_i[cq_i.func];
 
   // Register the header beat and swallow the rest of a long TLP
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,6 +189,8 @@ module bsp_regs
       cap_bar_q <= cq_i.bar;
       cap_multi_q <= !cq_i.eop;
       cap_qword_q <= cq_i.data[64*cq_addr[5:3]+:64];
+      cap_state_ok_q <= cq_state_ok;
+      cap_counted_q <= cq_counted;
     end
   end
 
@@ -188,7 +203,6 @@ module bsp_regs
   logic       is_mem;
   logic       shape_ok;
   logic       bar_ok;
-  logic       func_ok;
   logic       mapped;
   logic       global_reg;
   reg_unit_e  unit;
@@ -211,8 +225,6 @@ module bsp_regs
                    || ((cap_hdr.dw0.length == 10'd2) && !cap_addr[2]
                        && (cap_hdr.last_be != 4'h0)));
     bar_ok = (cap_bar_q == BarFunc) || ((cap_bar_q == BarMgmt) && (cap_func_q == '0));
-    func_ok = func_enabled_i[cap_func_q] && func_mse_i[cap_func_q]
-              && !func_teardown_i[cap_func_q];
   end
 
   // Look up the owning unit
@@ -269,6 +281,7 @@ module bsp_regs
     decoded.posted = is_posted(cap_hdr.dw0.fmt[1], cap_hdr.dw0.kind);
     decoded.unit = unit;
     decoded.target = cap_func_q;
+    decoded.counted = cap_counted_q;
     decoded.offset = cap_addr[15:0];
     decoded.cpl.requester = cap_hdr.requester;
     decoded.cpl.tag = cap_hdr.tag;
@@ -290,7 +303,7 @@ module bsp_regs
                                       : {cap_hdr.last_be, cap_hdr.first_be};
     end
 
-    if (!shape_ok || !bar_ok || !func_ok || !mapped) decoded.action = ACT_BAD;
+    if (!shape_ok || !bar_ok || !cap_state_ok_q || !mapped) decoded.action = ACT_BAD;
     else if (cap_hdr.dw0.length == 10'd1 && cap_hdr.first_be == 4'h0) decoded.action = ACT_EMPTY;
     else if (global_reg) decoded.action = ACT_GLOBAL;
     else decoded.action = ACT_UNIT;
@@ -420,6 +433,25 @@ module bsp_regs
     end
   end
 
+  // Requests held per function
+
+  logic [HeldW-1:0] held_q [NumFunc];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int f = 0; f < NumFunc; f++) held_q[f] <= '0;
+    end else begin
+      for (int f = 0; f < NumFunc; f++) begin
+        held_q[f] <= held_q[f] + HeldW'(cq_take_sop && cq_counted && (cq_i.func == func_t'(f)))
+                     - HeldW'(cur_done && cur_q.counted && (cur_q.target == func_t'(f)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) func_busy_o[f] = (held_q[f] != '0);
+  end
+
   // Completions
 
   logic      cc_out_valid;
@@ -512,6 +544,8 @@ module bsp_regs
   `BSP_ASSERT(RegsBusHold, bus_waiting |=> $stable(reg_valid_o) && $stable(reg_req_o))
   `BSP_ASSERT(RegsAckWithValid, (reg_ack_i & ~reg_valid_o) == '0)
   `BSP_ASSERT(RegsOneInFlight, cur_valid_q && !cur_done |-> !req_pop)
+  `BSP_ASSERT(RegsHeldNoUnderflow, cur_done && cur_q.counted |-> func_busy_o[cur_q.target])
+  `BSP_ASSERT(RegsHeldBound, cq_take_sop |-> held_q[cq_i.func] <= HeldW'(ReqDepth + 1))
   `BSP_ASSERT_STABLE(RegsCcStable, cc_valid_o, cc_ready_i, {cc_hdr_o, cc_func_o, cc_dw_en_o})
   `BSP_ASSERT_KNOWN(RegsCqReadyKnown, cq_ready_o)
   `BSP_ASSERT_KNOWN(RegsBusValidKnown, reg_valid_o)

@@ -107,6 +107,7 @@ module bsp_ep
 
   // Function state
   func_mask_t func_enabled, func_bme, func_mse, func_teardown, func_scrub;
+  func_mask_t func_teardown_start, regs_busy;
   func_sb_t [NumFunc-1:0] func_sb;
   aperture_t [NumFunc-1:0] aperture;
   func_mask_t epoch;
@@ -181,11 +182,11 @@ module bsp_ep
   bsp_regs u_regs (
     .clk_i,
     .rst_ni,
-    .init_done_i       (init_done),
+    .init_done_i          (init_done),
     .cq_valid_i,
     .cq_ready_o,
-    .cq_i              ('{hdr: cq_hdr_i, func: cq_func_i, bar: cq_bar_i, sop: cq_sop_i,
-                          eop: cq_eop_i, dw_en: cq_dw_en_i, data: cq_data_i}),
+    .cq_i                 ('{hdr: cq_hdr_i, func: cq_func_i, bar: cq_bar_i, sop: cq_sop_i,
+                             eop: cq_eop_i, dw_en: cq_dw_en_i, data: cq_data_i}),
     .cq_np_ok_o,
     .cc_valid_o,
     .cc_ready_i,
@@ -195,16 +196,18 @@ module bsp_ep
     .cc_func_o,
     .cc_dw_en_o,
     .cc_data_o,
-    .reg_valid_o       (reg_valid),
-    .reg_req_o         (reg_req),
-    .reg_ack_i         (reg_ack),
-    .reg_rsp_i         (reg_rsp),
-    .func_enabled_i    (func_enabled),
-    .func_mse_i        (func_mse),
-    .func_teardown_i   (func_teardown),
-    .quota_overcommit_i(quota_overcommit),
-    .fault_valid_o     (fault_valid[0]),
-    .fault_o           (fault[0])
+    .reg_valid_o          (reg_valid),
+    .reg_req_o            (reg_req),
+    .reg_ack_i            (reg_ack),
+    .reg_rsp_i            (reg_rsp),
+    .func_enabled_i       (func_enabled),
+    .func_mse_i           (func_mse),
+    .func_teardown_i      (func_teardown),
+    .func_teardown_start_i(func_teardown_start),
+    .func_busy_o          (regs_busy),
+    .quota_overcommit_i   (quota_overcommit),
+    .fault_valid_o        (fault_valid[0]),
+    .fault_o              (fault[0])
   );
 
   // The front end answers its own global registers and never selects itself
@@ -227,6 +230,7 @@ module bsp_ep
     .func_scrub_i    (func_scrub),
     .func_sb_i       (func_sb),
     .epoch_i         (epoch),
+    .regs_busy_i     (regs_busy),
     .xlat_req_valid_o(xlat_req_valid[XC_QUEUE]),
     .xlat_req_ready_i(xlat_req_ready[XC_QUEUE]),
     .xlat_req_o      (xlat_req[XC_QUEUE]),
@@ -509,7 +513,7 @@ module bsp_ep
   ) u_func (
     .clk_i,
     .rst_ni,
-    .init_done_o    (func_init_done),
+    .init_done_o          (func_init_done),
     .sb_vf_enable_i,
     .sb_num_vfs_i,
     .sb_bme_i,
@@ -520,26 +524,28 @@ module bsp_ep
     .sb_msix_mask_i,
     .sb_flr_i,
     .sb_flr_done_o,
-    .reg_valid_i    (reg_valid[RU_FUNC]),
-    .reg_req_i      (reg_req),
-    .reg_ack_o      (reg_ack[RU_FUNC]),
-    .reg_rsp_o      (reg_rsp[RU_FUNC]),
-    .func_enabled_o (func_enabled),
-    .func_bme_o     (func_bme),
-    .func_mse_o     (func_mse),
-    .func_teardown_o(func_teardown),
-    .func_scrub_o   (func_scrub),
-    .func_sb_o      (func_sb),
-    .aperture_o     (aperture),
-    .queue_busy_i   (queue_busy),
-    .sched_busy_i   (sched_busy),
-    .cpl_busy_i     (cpl_busy),
-    .wr_busy_i      (wr_busy),
-    .inv_req_o      (inv_req),
-    .inv_done_i     (inv_done),
-    .fault_valid_i  (fault_valid),
-    .fault_i        (fault),
-    .fault_event_o  (fault_event)
+    .reg_valid_i          (reg_valid[RU_FUNC]),
+    .reg_req_i            (reg_req),
+    .reg_ack_o            (reg_ack[RU_FUNC]),
+    .reg_rsp_o            (reg_rsp[RU_FUNC]),
+    .func_enabled_o       (func_enabled),
+    .func_bme_o           (func_bme),
+    .func_mse_o           (func_mse),
+    .func_teardown_o      (func_teardown),
+    .func_teardown_start_o(func_teardown_start),
+    .func_scrub_o         (func_scrub),
+    .func_sb_o            (func_sb),
+    .aperture_o           (aperture),
+    .regs_busy_i          (regs_busy),
+    .queue_busy_i         (queue_busy),
+    .sched_busy_i         (sched_busy),
+    .cpl_busy_i           (cpl_busy),
+    .wr_busy_i            (wr_busy),
+    .inv_req_o            (inv_req),
+    .inv_done_i           (inv_done),
+    .fault_valid_i        (fault_valid),
+    .fault_i              (fault),
+    .fault_event_o        (fault_event)
   );
 
 endmodule
