@@ -5,7 +5,8 @@
 module bsp_func
   import bsp_pkg::*;
 #(
-  parameter int unsigned NumFaultSrc = 9
+  parameter int unsigned NumFaultSrc = 9,
+  parameter logic [NumFaultSrc-1:0] RegFaultSrc = '0
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -34,11 +35,13 @@ module bsp_func
   output func_mask_t                    func_bme_o,
   output func_mask_t                    func_mse_o,
   output func_mask_t                    func_teardown_o,
+  output func_mask_t                    func_teardown_start_o,
   output func_mask_t                    func_scrub_o,
   output func_sb_t [NumFunc-1:0]        func_sb_o,
   output aperture_t [NumFunc-1:0]       aperture_o,
 
   // Teardown drain
+  input  func_mask_t                    regs_busy_i,
   input  func_mask_t                    queue_busy_i,
   input  func_mask_t                    sched_busy_i,
   input  func_mask_t                    cpl_busy_i,
@@ -152,7 +155,7 @@ module bsp_func
       start[f] = scrub_start[f] || (bme_last_q[f] && !bme_q[f]);
     end
     drained = active_q & ~finish_q & (inv_seen_q | inv_done_i)
-              & ~queue_busy_i & ~sched_busy_i & ~cpl_busy_i & ~wr_busy_i;
+              & ~regs_busy_i & ~queue_busy_i & ~sched_busy_i & ~cpl_busy_i & ~wr_busy_i;
 
     // A PF FLR finishes after every other teardown
     if (want_flr_q[0] && ((active_q & ~finish_q) >> 1) != '0) drained[0] = 1'b0;
@@ -189,15 +192,18 @@ module bsp_func
   end
 
   assign func_teardown_o = active_q;
+  assign func_teardown_start_o = start;
   assign inv_req_o = active_q & ~finish_q & ~inv_seen_q;
   assign func_scrub_o = finish_q & want_scrub_q;
   assign sb_flr_done_o = finish_q & want_flr_q;
 
   // Register bus
 
+  logic [NumFaultSrc-1:0] event_valid_q;
   logic [15:0] block_offset;
   func_t      block_func;
   logic       in_block;
+  logic       reg_fault_busy;
   logic       take;
   logic [63:0] strobe_mask;
   logic       fn_fault_sel;
@@ -216,7 +222,10 @@ module bsp_func
   logic [31:0] overflow;
   logic       unused_block_bits;
 
-  assign take = reg_valid_i;
+  // Hold an access while a fault raised by an earlier register write is on its way, so the access
+  // finds it in the status and the log
+  assign reg_fault_busy = |((fault_valid_i | event_valid_q) & RegFaultSrc);
+  assign take = reg_valid_i && !reg_fault_busy;
   assign block_offset = reg_req_i.addr - MgFuncBase;
   assign block_func = block_offset[6+:FuncW];
   assign in_block = (reg_req_i.addr >= MgFuncBase)
@@ -285,7 +294,6 @@ module bsp_func
 
   // Fault status
 
-  logic [NumFaultSrc-1:0] event_valid_q;
   fault_t [NumFaultSrc-1:0] event_q;
   kind_mask_t status_set [NumFunc];
   kind_mask_t status_clear [NumFunc];
@@ -361,6 +369,7 @@ module bsp_func
   `BSP_ASSERT(FuncPfAlwaysEnabled, func_enabled_o[0])
   `BSP_ASSERT_KNOWN(FuncTeardownKnown, func_teardown_o)
   `BSP_ASSERT_KNOWN(FuncAckKnown, reg_ack_o)
+  `BSP_ASSERT(FuncStartEntersTeardown, (($past(func_teardown_start_o) & ~func_teardown_o) == '0))
   `BSP_COVER(FuncCoverSeveralTeardowns, !$onehot0(active_q))
 `endif
 
