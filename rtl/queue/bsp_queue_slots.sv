@@ -288,6 +288,19 @@ module bsp_queue_slots
   end
 
 `ifndef SYNTHESIS
+  // Delay the working set through reset flops, because $past would reach back across a reset
+  func_mask_t working_q, working_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      working_q <= '0;
+      working_last_q <= '0;
+    end else begin
+      working_q <= working;
+      working_last_q <= working_q;
+    end
+  end
+
   `BSP_ASSERT(SlotTakeFree, alloc_take_i |-> alloc_valid_o && free_q[alloc_slot_o])
   `BSP_ASSERT(SlotFreeOwned, free_valid_i |-> !free_q[free_slot_i])
   `BSP_ASSERT(SlotNotBoth, !(alloc_take_i && free_valid_i && alloc_slot_o == free_slot_i))
@@ -299,7 +312,7 @@ module bsp_queue_slots
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
     `BSP_ASSERT(SlotAllowBound, allow_o[f] <= SlotCountW'(SlotMaxPerFunc))
   end
-  `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones($past(working, 2)))
+  `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones(working_last_q))
   `BSP_ASSERT(SlotLimitBound, limit_q >= LimitFloor && limit_q <= SlotCountW'(SlotMaxPerFunc))
 `endif
 
