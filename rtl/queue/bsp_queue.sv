@@ -119,6 +119,10 @@ module bsp_queue
   logic [NumSlot-1:0] done;
   status_e [NumSlot-1:0] status;
 
+  // Release of functions in teardown
+  logic [NumSlot-1:0] sent, started, keep, closing;
+  func_mask_t handoff_busy, release_hold, func_release;
+
   // Translation clients
   logic fetch_xreq_valid, fetch_xreq_ready, record_xreq_valid, record_xreq_ready;
   xlat_req_t fetch_xreq, record_xreq;
@@ -142,6 +146,7 @@ module bsp_queue
       .func_bme_i,
       .func_teardown_i,
       .func_scrub_i,
+      .func_release_i  (func_release),
       .fetch_room_i    (fetch_room),
       .fetch_cap_i     (fetch_limit),
       .fetch_allow_i   (slot_allow),
@@ -186,11 +191,21 @@ module bsp_queue
       .alloc_valid_o    (alloc_valid),
       .alloc_slot_o     (alloc_slot),
       .alloc_take_i     (alloc_take),
+      .alloc_func_i     (qid_func(slot_write.qid)),
       .avail_o          (slot_avail),
       .allow_o          (slot_allow),
       .busy_o           (slot_busy),
-      .work_i           (func_work)
+      .work_i           (func_work),
+      .func_teardown_i,
+      .hold_i           (release_hold),
+      .keep_i           (keep),
+      .closing_o        (closing),
+      .release_o        (func_release)
   );
+
+  // Keep slots that are retiring or have requests in flight
+  assign keep = started | (sent & ~done);
+  assign release_hold = fetch_busy | handoff_busy;
 
   bsp_queue_fetch u_fetch (
       .clk_i,
@@ -278,7 +293,9 @@ module bsp_queue
       .work_o,
       .stage_free_i,
       .skip_valid_o      (skip_valid),
-      .skip_slot_o       (skip_slot)
+      .skip_slot_o       (skip_slot),
+      .sent_o            (sent),
+      .busy_o            (handoff_busy)
   );
 
   bsp_queue_retire u_retire (
@@ -294,6 +311,7 @@ module bsp_queue
       .slot_write_i      (slot_write),
       .free_valid_i      (free_valid),
       .free_slot_i       (free_slot),
+      .closing_i         (closing),
       .ret_valid_o       (ret_valid),
       .ret_ready_i       (ret_ready),
       .ret_o             (ret_op),
@@ -314,6 +332,7 @@ module bsp_queue
       .msix_valid_o,
       .msix_ready_i,
       .msix_o,
+      .started_o         (started),
       .busy_o            (record_busy),
       .old_busy_o        (record_old_busy)
   );
@@ -384,6 +403,8 @@ module bsp_queue
   `BSP_ASSERT(QueueWorkCtxFree,
               work_valid_o |-> stage_free_i[{work_o.dir[0], work_o.func}] || $past(work_valid_o))
   `BSP_ASSERT(QueueFaultRoom, desc_fault_valid |-> desc_fault_room)
+  `BSP_ASSERT(QueueAllocWrite,
+              alloc_take == slot_write_valid && (!alloc_take || slot_write.slot == alloc_slot))
   `BSP_ASSERT_KNOWN(QueueAckKnown, reg_ack_o)
   `BSP_ASSERT_KNOWN(QueueFetchValidKnown, fetch_valid_o)
   `BSP_ASSERT_KNOWN(QueueWorkValidKnown, work_valid_o)

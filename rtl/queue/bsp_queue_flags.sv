@@ -12,6 +12,7 @@ module bsp_queue_flags
     // Function state
     input func_mask_t func_bme_i,
     input func_mask_t func_scrub_i,
+    input func_mask_t func_release_i,
 
     // Doorbells
     input logic bell_apply_i,
@@ -264,6 +265,9 @@ module bsp_queue_flags
           flags_q.restart <= 1'b0;
         end
         if (bme_emit_o && emit_hit[q]) flags_q.bme_fault <= 1'b0;
+
+        // Empty the slot list when the function's slots are released
+        if (func_release_i[Func]) flags_q.nonempty <= 1'b0;
 
         // Clear the queue when its function is scrubbed
         if (func_scrub_i[Func]) flags_q <= FlagsReset;

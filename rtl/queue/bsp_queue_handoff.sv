@@ -35,7 +35,11 @@ module bsp_queue_handoff
 
     // Descriptors ended without requests
     output logic  skip_valid_o,
-    output slot_t skip_slot_o
+    output slot_t skip_slot_o,
+
+    // Slots given to the scheduler and functions with descriptors here
+    output logic       [NumSlot-1:0] sent_o,
+    output func_mask_t               busy_o
 );
 
   localparam int unsigned WorkEntryW = $bits(work_entry_t);
@@ -49,7 +53,8 @@ module bsp_queue_handoff
   // Lists per context
   slot_t [NumCtx-1:0] head_q, tail_q;
   logic [NumCtx-1:0] nonempty_q, fence_wait_q;
-  logic [NumSlot-1:0] fence_q;
+  logic [NumSlot-1:0] fence_q, sent_q;
+  func_mask_t engaged;
 
   // Pick
   logic turn_q;
@@ -75,12 +80,11 @@ module bsp_queue_handoff
   logic append_to_tail;
   logic [WorkEntryW-1:0] entry_rdata;
 
-  // Find contexts that can take a descriptor
+  // Find contexts that can take a descriptor, leaving the lists of functions in teardown
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      eligible[c] = nonempty_q[c] && !fence_wait_q[c]
-                    && (stage_free_i[c] || func_teardown_i[c % NumFunc]
-                        || !func_enabled_i[c % NumFunc]);
+      eligible[c] = nonempty_q[c] && !fence_wait_q[c] && !func_teardown_i[c % NumFunc]
+                    && (stage_free_i[c] || !func_enabled_i[c % NumFunc]);
     end
   end
 
@@ -219,6 +223,16 @@ module bsp_queue_handoff
   assign skip_valid_o = skip;
   assign skip_slot_o = cur_slot_q;
 
+  // Note the functions the engine is working on
+  always_comb begin
+    engaged = '0;
+    if (start) engaged[pick_ctx_q[FuncW-1:0]] = 1'b1;
+    if (state_q != H_IDLE) engaged[cur_ctx_q[FuncW-1:0]] = 1'b1;
+    for (int f = 0; f < NumFunc; f++) begin
+      busy_o[f] = engaged[f] || nonempty_q[f] || nonempty_q[NumFunc+f];
+    end
+  end
+
   // Append and pop the context lists
   assign append_to_tail = append_valid_i && nonempty_q[append_ctx_i]
                           && !(pop && append_ctx_i == cur_ctx_q
@@ -250,8 +264,9 @@ module bsp_queue_handoff
 
       if (slot_write_valid_i) fence_q[slot_write_i.slot] <= slot_write_i.fence;
 
+      // Drop both lists of a function in teardown at once. Their slots are released as a group.
       for (int f = 0; f < NumFunc; f++) begin
-        if (func_scrub_i[f]) begin
+        if (func_scrub_i[f] || (func_teardown_i[f] && !engaged[f])) begin
           nonempty_q[f] <= 1'b0;
           nonempty_q[NumFunc+f] <= 1'b0;
           fence_wait_q[f] <= 1'b0;
@@ -260,6 +275,18 @@ module bsp_queue_handoff
       end
     end
   end
+
+  // Mark slots whose descriptor the scheduler took
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      if (state_q == H_SEND && work_ready_i) sent_q[cur_slot_q] <= 1'b1;
+      if (slot_write_valid_i) sent_q[slot_write_i.slot] <= 1'b0;
+    end
+  end
+
+  assign sent_o = sent_q;
 
 `ifndef SYNTHESIS
   `BSP_ASSERT_STABLE(HandoffWorkStable, work_valid_o, work_ready_i, work_o)

@@ -23,6 +23,7 @@ module bsp_queue_retire
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       free_valid_i,
     input slot_t                      free_slot_i,
+    input logic        [ NumSlot-1:0] closing_i,
 
     // Queue engine
     output logic     ret_valid_o,
@@ -53,8 +54,9 @@ module bsp_queue_retire
     output msix_event_t msix_o,
 
     // Holdings
-    output func_mask_t busy_o,
-    output func_mask_t old_busy_o
+    output logic       [NumSlot-1:0] started_o,
+    output func_mask_t               busy_o,
+    output func_mask_t               old_busy_o
 );
 
   localparam int unsigned RetireEntryW = $bits(retire_entry_t);
@@ -160,7 +162,7 @@ module bsp_queue_retire
   endfunction
 
   // Summarize retirable slots per group, round-robin inside each group
-  assign candidate = done_i & first_i & ~started_q;
+  assign candidate = done_i & first_i & ~started_q & ~closing_i;
 
   for (genvar g = 0; g < NumGroup; g++) begin : g_group
     bsp_rr_arb #(
@@ -294,6 +296,8 @@ module bsp_queue_retire
       if (free_valid_i) started_q[free_slot_i] <= 1'b0;
     end
   end
+
+  assign started_o = started_q;
 
   // Share the engine channel between the sequence and record pops
   assign fsm_load = state_q == R_OP && !ret_valid_q;

@@ -22,6 +22,7 @@ module bsp_queue_slots
     output logic  alloc_valid_o,
     output slot_t alloc_slot_o,
     input  logic  alloc_take_i,
+    input  func_t alloc_func_i,
 
     // Room per function
     output logic       [NumFunc-1:0][DescCountW-1:0] avail_o,
@@ -29,7 +30,14 @@ module bsp_queue_slots
     output func_mask_t                               busy_o,
 
     // Functions with queued or held work
-    input func_mask_t work_i
+    input func_mask_t work_i,
+
+    // Release of functions in teardown
+    input  func_mask_t               func_teardown_i,
+    input  func_mask_t               hold_i,
+    input  logic       [NumSlot-1:0] keep_i,
+    output logic       [NumSlot-1:0] closing_o,
+    output func_mask_t               release_o
 );
 
   localparam int unsigned GroupW = (NumSlot < 64) ? NumSlot : 64;
@@ -74,6 +82,16 @@ module bsp_queue_slots
   logic [NumFunc-1:0][SlotCountW-1:0] half_room;
   logic [SharedW-1:0] spare;
   logic unreserve_room, free_room;
+  logic [SharedW-1:0] shared_next;
+
+  // Owners and the release sweep
+  func_t [NumSlot-1:0] owner_q;
+  logic [NumSlot-1:0] alloc_hit, closing_q, sweep_match_q, sweep_held;
+  func_mask_t teardown_q, teardown_last_q, sweep_want;
+  logic sweep_pick_valid, sweep_valid_q, sweep_mark, sweep_fresh, sweep_ready, sweep_quiet;
+  logic sweep_stay, release_now, release_q;
+  logic [FuncW-1:0] sweep_pick, sweep_pointer_q;
+  func_t sweep_func_q, sweep_next;
 
   function automatic logic [SlotCountW-1:0] excess(logic [SlotCountW-1:0] used);
     return (used > SlotCountW'(SlotMinPerFunc)) ? used - SlotCountW'(SlotMinPerFunc) : '0;
@@ -95,6 +113,7 @@ module bsp_queue_slots
   // Update the free bitmap
   always_comb begin
     free_d = free_q;
+    if (release_q) free_d = free_d | sweep_match_q;
     if (alloc_take_i) free_d[alloc_slot_o] = 1'b0;
     if (free_valid_i) free_d[free_slot_i] = 1'b1;
   end
@@ -188,14 +207,123 @@ module bsp_queue_slots
                          : used_old - SlotCountW'(apply_count);
   end
 
+  // Return the whole quota of a released function
+  always_comb begin
+    shared_next = shared_q;
+    if (apply) shared_next = shared_next + SharedW'(excess(used_new)) - SharedW'(excess(used_old));
+    if (release_q) shared_next = shared_next - SharedW'(excess(used_q[sweep_func_q]));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
       shared_q <= '0;
-    end else if (apply) begin
-      used_q[apply_func] <= used_new;
-      shared_q <= shared_q + SharedW'(excess(used_new)) - SharedW'(excess(used_old));
+    end else begin
+      if (apply) used_q[apply_func] <= used_new;
+      if (release_q) used_q[sweep_func_q] <= '0;
+      shared_q <= shared_next;
     end
+  end
+
+  // Record the owner of each slot
+  always_comb begin
+    for (int s = 0; s < NumSlot; s++) alloc_hit[s] = alloc_take_i && alloc_slot_o == slot_t'(s);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q   <= '0;
+      closing_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlot; s++) begin
+        if (sweep_mark && sweep_held[s]) closing_q[s] <= 1'b1;
+        if (alloc_hit[s]) begin
+          owner_q[s]   <= alloc_func_i;
+          closing_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Visit functions in teardown in turn
+  // A function is visited only from its third cycle of teardown, when a fetch granted just
+  // before the teardown has reached the fetch count that hold_i reports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      teardown_q <= '0;
+      teardown_last_q <= '0;
+    end else begin
+      teardown_q <= func_teardown_i;
+      teardown_last_q <= teardown_q;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      sweep_want[f] = func_teardown_i[f] && teardown_q[f] && teardown_last_q[f] && used_q[f] != '0;
+    end
+  end
+
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
+  ) u_sweep_rr (
+      .clk_i,
+      .rst_ni,
+      .req_i  (sweep_want),
+      .ptr_i  (sweep_pointer_q),
+      .valid_o(sweep_pick_valid),
+      .grant_o(),
+      .index_o(sweep_pick)
+  );
+
+  // Close the held slots of the visited function, then release them together
+  // Closed slots are no longer started by retirement. The release waits until every held slot
+  // is closed, none is retiring or has requests in flight, and no quota change is queued, so
+  // no later event can name a released slot.
+  assign sweep_held = sweep_match_q & ~free_q;
+
+  always_comb begin
+    sweep_mark = sweep_valid_q && !release_q && func_teardown_i[sweep_func_q];
+    sweep_fresh = sweep_mark && (sweep_held & ~closing_q) != '0;
+    sweep_ready = sweep_mark && !sweep_fresh && !hold_i[sweep_func_q]
+                  && (sweep_held & keep_i) == '0;
+    sweep_quiet = !unreserve_out_valid && !free_out_valid
+                  && !(apply && apply_func == sweep_func_q);
+    release_now = sweep_ready && sweep_quiet;
+    sweep_stay = sweep_fresh || (sweep_ready && !sweep_quiet);
+    sweep_next = sweep_stay ? sweep_func_q : func_t'(sweep_pick);
+  end
+
+  // Stay on a function after closing its slots and while quota changes drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_valid_q <= 1'b0;
+      sweep_func_q <= '0;
+      sweep_match_q <= '0;
+      sweep_pointer_q <= '0;
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_now;
+      if (release_now) begin
+        sweep_match_q <= sweep_held;
+      end else begin
+        for (int s = 0; s < NumSlot; s++) begin
+          sweep_match_q[s] <= (alloc_hit[s] ? alloc_func_i : owner_q[s]) == sweep_next;
+        end
+        if (!sweep_stay) begin
+          sweep_valid_q <= sweep_pick_valid;
+          sweep_func_q  <= func_t'(sweep_pick);
+          if (sweep_pick_valid) sweep_pointer_q <= sweep_pick + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign closing_o = closing_q;
+
+  always_comb begin
+    release_o = '0;
+    if (release_q) release_o[sweep_func_q] = 1'b1;
   end
 
   // Count functions with work
@@ -313,6 +441,10 @@ module bsp_queue_slots
     `BSP_ASSERT(SlotAllowBound, allow_o[f] <= SlotCountW'(SlotMaxPerFunc))
   end
   `BSP_ASSERT(SlotBusyCount, 32'(busy_count_q) == $countones(working_last_q))
+  `BSP_ASSERT(SlotReleaseHeld, release_q |-> (sweep_match_q & free_q) == '0)
+  `BSP_ASSERT(SlotReleaseKept, release_q |-> (sweep_match_q & keep_i) == '0)
+  `BSP_ASSERT(SlotReleaseQuiet, release_q |-> !(apply && apply_func == sweep_func_q))
+  `BSP_ASSERT(SlotReleaseFree, release_q |-> !(free_valid_i && sweep_match_q[free_slot_i]))
   `BSP_ASSERT(SlotLimitBound, limit_q >= LimitFloor && limit_q <= SlotCountW'(SlotMaxPerFunc))
 `endif
 

@@ -20,6 +20,7 @@ module bsp_queue_state
     input func_mask_t func_bme_i,
     input func_mask_t func_teardown_i,
     input func_mask_t func_scrub_i,
+    input func_mask_t func_release_i,
 
     // Fetch issue
     input  func_mask_t                               fetch_room_i,
@@ -440,6 +441,7 @@ module bsp_queue_state
       .rst_ni,
       .func_bme_i,
       .func_scrub_i,
+      .func_release_i,
       .bell_apply_i    (bell_apply),
       .bell_qid_i      (bell_qid),
       .op_valid_i      (b_valid_q),
