@@ -95,7 +95,7 @@ module bsp_xlat_walk
   logic [GroupIndexW-1:0] cpl_index;
   pte_t cpl_pte;
   pte_t [GroupEntries-1:0] group_pte;
-  logic cpl_stale, pte_reserved, pte_misaligned;
+  logic cpl_stale, cpl_leaf, pte_reserved, pte_misaligned;
   logic cpl_done, cpl_descend, cpl_large, cpl_upper;
   walk_result_t cpl_result;
 
@@ -174,8 +174,10 @@ module bsp_xlat_walk
   assign cpl_pte = group_pte[cpl_index];
   assign cpl_stale = stale_q[cpl_walker] || in_scope[cpl_walker]
                   || epoch_q[cpl_walker] != epoch_i[func_q[cpl_walker]];
-  assign pte_reserved = cpl_pte.rsvd_lo != '0 || cpl_pte.rsvd_hi != '0
-                     || (cpl_level == LVL_BOTTOM && !cpl_pte.leaf);
+  assign pte_reserved = cpl_pte.rsvd_lo != '0 || cpl_pte.rsvd_hi != '0;
+
+  // Take every valid bottom entry as a 4 KiB leaf, because bit 3 is ignored at level 0
+  assign cpl_leaf = cpl_pte.leaf || cpl_level == LVL_BOTTOM;
   assign pte_misaligned = (cpl_level == LVL_TOP && cpl_pte.ppn[AssocTagW-1:0] != '0)
                        || (cpl_level == LVL_MIDDLE && cpl_pte.ppn[LevelIndexW-1:0] != '0);
 
@@ -191,8 +193,8 @@ module bsp_xlat_walk
     if (cpl_q.err) cpl_result.fault = XF_WALK_ERROR;
     else if (!cpl_pte.valid) cpl_result.fault = XF_INVALID;
     else if (pte_reserved) cpl_result.fault = XF_RESERVED;
-    else if (cpl_pte.leaf && pte_misaligned) cpl_result.fault = XF_MISALIGNED;
-    else if (!cpl_pte.leaf) begin
+    else if (cpl_leaf && pte_misaligned) cpl_result.fault = XF_MISALIGNED;
+    else if (!cpl_leaf) begin
       cpl_done = 1'b0;
       cpl_descend = 1'b1;
     end
@@ -254,7 +256,7 @@ module bsp_xlat_walk
         leaf_set(func_q[cpl_walker], page_q[cpl_walker][2*SetW-1:0] & RegionLowMask);
     group_in.table_ppn = table_q[cpl_walker];
     for (int unsigned i = 0; i < GroupEntries; i++) begin
-      group_in.usable[i] = group_pte[i].valid && group_pte[i].leaf && group_pte[i].rsvd_lo == '0
+      group_in.usable[i] = group_pte[i].valid && group_pte[i].rsvd_lo == '0
                         && group_pte[i].rsvd_hi == '0 && i >= cpl_index
                         && i <= 32'(cpl_index) + FillAhead;
       group_in.ppn[i] = group_pte[i].ppn;

@@ -695,7 +695,8 @@ module tb_xlat;
     lookup(0, 1, RegionFaults + 64'h10, 0, got);
     if (got.fault != XF_RESERVED) fail("reserved bits not reported");
     lookup(0, 1, RegionFaults + 64'h1010, 0, got);
-    if (got.fault != XF_RESERVED) fail("bottom entry without leaf not reported");
+    if (got.fault != XF_NONE || got.leaf.size != LEAF_4K || got.leaf.pa_page != 52'h1235)
+      fail("bottom entry without leaf bit refused");
     lookup(1, 1, RegionFaults + 64'h2010, 0, got);
     if (got.fault != XF_RESERVED) fail("high reserved bits not reported");
     lookup(1, 1, RegionFaults + 64'h20_0010, 0, got);
@@ -738,6 +739,15 @@ module tb_xlat;
       lookup(p % 3, 1, Region4K + (64'(p) << 12), 0, got);
     if (walk_count - walks != (bsp_xlat_pkg::GroupEntries - 1) / (bsp_xlat_pkg::FillAhead + 1))
       fail($sformatf("rest of the group took %0d reads", walk_count - walks));
+
+    // Fill neighbours whose bottom entries leave bit 3 clear
+    for (int p = 0; p < 8; p++)
+      set_entry(1, RegionFaults + (64'(p + 8) << 12), 0, make_pte(40'h1240 + 40'(p), 1, 1, 1, 0));
+    lookup(0, 1, RegionFaults + 64'h8000, 0, got);
+    walks = walk_count;
+    for (int p = 9; p <= 8 + bsp_xlat_pkg::FillAhead; p++)
+      lookup(p % 3, 1, RegionFaults + (64'(p) << 12), 0, got);
+    if (walk_count != walks) fail($sformatf("leaves without bit 3 took %0d reads", walk_count - walks));
 
     walks = walk_count;
     lookup(0, 1, Region4K + 64'h4_0000, 0, got);

@@ -102,7 +102,7 @@ package xlat_model_pkg;
     new_ppn = new_table();
     for (int i = 0; i < 512; i++) begin
       pte = read_word((addr_t'(old_ppn) << 12) + addr_t'(8 * i));
-      if (pte[0] && pte[3]) pte[51:12] = pte[51:12] + delta;
+      if (pte[0]) pte[51:12] = pte[51:12] + delta;
       if (pte != 0) write_word((addr_t'(new_ppn) << 12) + addr_t'(8 * i), pte);
     end
     write_word(middle_addr, make_pte(new_ppn, 1, 0, 0, 0));
@@ -139,11 +139,11 @@ package xlat_model_pkg;
         result.fault = XF_INVALID;
         return result;
       end
-      if (pte[11:4] != 0 || pte[63:52] != 0 || (level == 0 && !pte[3])) begin
+      if (pte[11:4] != 0 || pte[63:52] != 0) begin
         result.fault = XF_RESERVED;
         return result;
       end
-      if (pte[3]) begin
+      if (pte[3] || level == 0) begin
         if ((level == 2 && pte[29:12] != 0) || (level == 1 && pte[20:12] != 0)) begin
           result.fault = XF_MISALIGNED;
           return result;
