@@ -7,27 +7,35 @@ RTL_F := $(BSP_ROOT)/rtl/bsp_ep.f
 VLT := $(BSP_ROOT)/rtl/lint/verilator.vlt
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test random model formal coverage mutants synth synth-stat clean
+.PHONY: all lint elab test random model formal coverage mutants synth synth-stat pnr clean
 
 all: lint elab test
 
-# Verilator and slang on the full-size and reduced-size builds
+# Verilator and slang on the full-size, macro-tile and reduced-size builds
+MACROS_F := $(BSP_ROOT)/rtl/macros.f
 lint:
 	@echo "lint: verilator, full size"
 	verilator --lint-only -Wall $(VLT) -f $(RTL_F) --top-module bsp_ep
+	@echo "lint: verilator, full size on macro tiles"
+	verilator --lint-only -Wall -DBSP_ASAP7_MACROS $(VLT) -f $(RTL_F) -f $(MACROS_F) --top-module bsp_ep
 	@echo "lint: verilator, reduced size"
 	verilator --lint-only -Wall -DBSP_SMALL $(VLT) -f $(RTL_F) --top-module bsp_ep
 	@echo "lint: slang, full size"
 	slang -q -f $(RTL_F) --top bsp_ep
+	@echo "lint: slang, full size on macro tiles"
+	slang -q -DBSP_ASAP7_MACROS -f $(RTL_F) -f $(MACROS_F) --top bsp_ep
 	@echo "lint: slang, reduced size"
 	slang -q -DBSP_SMALL -f $(RTL_F) --top bsp_ep
 	@echo "lint: clean"
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys elaboration, on flops and on macro tiles: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: yosys read_slang, full size"
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -DSYNTHESIS -f $(RTL_F) --top bsp_ep; script syn/elab.ys"
+	@echo "elab: yosys read_slang, full size on macro tiles"
+	yosys -q -l $(BUILD)/elab/yosys_macros.log \
+	  -p "read_slang -DSYNTHESIS -DBSP_ASAP7_MACROS -f $(RTL_F) -f $(MACROS_F) --top bsp_ep; script syn/elab.ys"
 	@echo "elab: clean"
 
 test:
@@ -102,3 +110,18 @@ synth-stat:
 	STAT_DIR=$(STAT_WORK) STAT_DEFINES="$(STAT_DEFINES)" STAT_TOP=$(STAT_TOP) \
 	  yosys -q -l $(STAT_WORK)/yosys.log -c syn/stat.tcl
 	scripts/synth_stat.py $(STAT_WORK) $(STAT_TOP) | tee $(STAT_WORK)/stat.txt
+
+# Place and route unit by unit at the reduced size, then check routing, DRC and slack
+PNR_WORK := $(BUILD)/pnr
+PNR_UNITS ?= regs func msix wr cpl sched xlat queue
+PNR_CORES ?= 4
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: OpenROAD flow, ASAP7, bsp_$$unit at the reduced size"; \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(BSP_ROOT)/syn/config.mk NUM_CORES=$(PNR_CORES) \
+	    WORK_HOME=$(PNR_WORK)/$$unit DESIGN_NAME=bsp_$$unit DESIGN_NICKNAME=bsp_$$unit \
+	    BSP_SIZE_DEFINE="-D BSP_SMALL" finish > $(PNR_WORK)/$$unit.log 2>&1 \
+	    || echo "pnr: the flow stopped for bsp_$$unit, see $(PNR_WORK)/$$unit.log"; \
+	done
+	scripts/pnr_check.py $(PNR_WORK) $(PNR_UNITS)

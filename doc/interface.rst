@@ -591,7 +591,7 @@ An MMIO access must be a memory read or write of 1 or 2 dwords that lies inside 
 * the access is longer than 2 dwords or crosses an 8-byte boundary,
 * the request is not a memory read or write (for example an atomic or a locked read).
 
-A refused write is dropped and raises FK_MMIO for the target function with the BAR offset as its address. A refused request other than a memory write raises no fault, and a refused read gets a UR completion. The refusal rules come first, so a zero-length read of a refused target gets UR and a zero-length write to one raises FK_MMIO. Otherwise a zero-length read (Length 1, all byte enables clear) completes with one dword of zero and has no side effect, and a zero-length write does nothing.
+A refused write is dropped and raises FK_MMIO for the target function (``cq_func_i``, also for a VF's access to BAR 2) with the BAR offset of its first byte as its address, and it names the queue whose registers that byte falls in. A refused request other than a memory write raises no fault, and a refused read gets a UR completion. The refusal rules come first, so a zero-length read of a refused target gets UR and a zero-length write to one raises FK_MMIO. Otherwise a zero-length read (Length 1, all byte enables clear) completes with one dword of zero and has no side effect, and a zero-length write does nothing.
 
 The access types in the tables are: RO read-only, RW read and write, RW1C write 1 to clear, WO write-only (reads return zero), POP a read returns the oldest entry and removes it, RWC any write clears.
 
@@ -1176,7 +1176,7 @@ Because leaves are 4 KiB or larger and aligned, these cuts also stop every reque
 Scheduling
 ----------
 
-Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN, up to its MAX. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. A function waits while its next read needs more lines or tags than its MAX, or than its MIN and the shared pool can give, and the other functions go on. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
+Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN (zero when the minimums sum past the total), up to its MAX. A read holds its tag and its lines from the cycle its header is accepted on RQ until the read has ended and its data has been used. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. A function waits while its next read needs more lines or tags than its MAX, or than its MIN and the shared pool can give, and the other functions go on. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
 
 Tags
 ----
@@ -1426,7 +1426,7 @@ A CQ request accepted before a teardown starts is applied as if the teardown cam
 
 Requests of the function that were already queued may reach the RQ gate and be dropped there with FK_GATE_DROP, and the number of such entries is not specified.
 
-For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion, or until its tag leaves quarantine after a timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them.
+For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion, or until its tag leaves quarantine after a timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them, within the same bound counted from the later of the request and the last completion or timeout of a read of any function.
 
 For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. The function keeps its pending bits, and while bus mastering is off every vector acts as masked, so a pending message is sent once bus mastering returns and its vector is unmasked. Messages already formed when the teardown starts are discarded. Teardown ends when the drain is over. When bus mastering is set again, you restart the queues.
 

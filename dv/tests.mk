@@ -16,6 +16,8 @@ TB_JOBS ?= 1
 TB_TIMES ?= dv/tests/times.txt
 TB_SVA := $(wildcard $(TB_RTL_ROOT)/formal/sby/sva.f)
 TB_COVERAGE ?=
+# Defines for the RTL, for example BSP_ASAP7_MACROS for the macro tiles that are taped out
+TB_DEFINES ?=
 # Start every flop, array and RAM word from random values chosen by the test's seed, so that
 # control state that is not reset shows up. Set TB_RANDOM_INIT empty for the all-zero start
 TB_RANDOM_INIT ?= 1
@@ -26,7 +28,7 @@ TB_INIT_FLAGS := --x-assign unique --x-initial unique
 TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
   --output-split 20000 --output-split-cfuncs 20000 \
   --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
-  $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/)) \
+  $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix +define+,$(TB_DEFINES)) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/)) \
   $(if $(TB_COVERAGE),--coverage-line --coverage-user) \
   $(if $(TB_RANDOM_INIT),$(TB_INIT_FLAGS))
 
@@ -53,7 +55,7 @@ $(TB_BIN): $(TB_SOURCES) $(TB_INIT_SOURCES) $(wildcard dv/tests/bsp_tests_*.sv) 
 	  > $(TB_DIR)/build.log 2>&1 || (tail -40 $(TB_DIR)/build.log; exit 1)
 
 # Rebuild when the optimization, coverage or initial-state choice changes
-TB_OPTIONS := opt=$(TB_OPT) coverage=$(TB_COVERAGE) random_init=$(TB_RANDOM_INIT)
+TB_OPTIONS := opt=$(TB_OPT) coverage=$(TB_COVERAGE) random_init=$(TB_RANDOM_INIT) defines=$(TB_DEFINES)
 $(TB_DIR)/options.txt: FORCE
 	@mkdir -p $(TB_DIR)
 	@[ "$$(cat $@ 2>/dev/null)" = "$(TB_OPTIONS)" ] || echo "$(TB_OPTIONS)" > $@

@@ -7,9 +7,11 @@ logs=${TEST_LOGS:-build/test}
 mkdir -p "$logs"
 
 # Suites: name and command; each prints PASS/FAIL lines and a closing "N passed, N failed". The
-# top-level tests share one queue, one worker per core
+# top-level tests share one queue, one worker per core. The macros suite builds its own testbench
+# on the macro tiles that are taped out and runs a short list on it
 top_jobs=${TOP_JOBS:-$(nproc)}
 suites=(
+  "macros|make -s -f dv/tests.mk run TB_DIR=build/tb-macros TB_DEFINES=BSP_ASAP7_MACROS TB_COVERAGE= TB_LIST=dv/tests/list_macros.txt TB_JOBS=2"
   "unit_cpl|make -s -f dv/unit/cpl/unit.mk run"
   "unit_sched|make -s -f dv/unit/sched/unit.mk run"
   "unit_xlat|make -s -f dv/unit/xlat/unit.mk run"

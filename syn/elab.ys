@@ -1,5 +1,4 @@
 # Elaboration checks
-read_slang -DSYNTHESIS -f rtl/bsp_ep.f --top bsp_ep
 hierarchy -check -top bsp_ep
 proc
 opt_clean
