@@ -297,8 +297,6 @@ module bsp_queue_retire
     end
   end
 
-  assign started_o = started_q;
-
   // Share the engine channel between the sequence and record pops
   assign fsm_load = state_q == R_OP && !ret_valid_q;
   assign pop_load = !fsm_load && pop_valid && !ret_valid_q;
@@ -628,6 +626,8 @@ module bsp_queue_retire
       end
     end
   end
+
+  assign started_o = started_q;
 
 `ifndef SYNTHESIS
   `BSP_ASSERT_STABLE(RetireHdrStable, rec_hdr_valid_o, rec_hdr_ready_i, rec_hdr_o)

@@ -82,7 +82,7 @@ module bsp_queue_slots
   logic [NumFunc-1:0][SlotCountW-1:0] half_room;
   logic [SharedW-1:0] spare;
   logic unreserve_room, free_room;
-  logic [SharedW-1:0] shared_next;
+  logic  [SharedW-1:0] shared_next;
 
   // Owners and the release sweep
   func_t [NumSlot-1:0] owner_q;
@@ -287,8 +287,7 @@ module bsp_queue_slots
     sweep_fresh = sweep_mark && (sweep_held & ~closing_q) != '0;
     sweep_ready = sweep_mark && !sweep_fresh && !hold_i[sweep_func_q]
                   && (sweep_held & keep_i) == '0;
-    sweep_quiet = !unreserve_out_valid && !free_out_valid
-                  && !(apply && apply_func == sweep_func_q);
+    sweep_quiet = !unreserve_out_valid && !free_out_valid && !(apply && apply_func == sweep_func_q);
     release_now = sweep_ready && sweep_quiet;
     sweep_stay = sweep_fresh || (sweep_ready && !sweep_quiet);
     sweep_next = sweep_stay ? sweep_func_q : func_t'(sweep_pick);
