@@ -10,6 +10,7 @@ package bsp_ref_pkg;
   localparam int HostCa = 2;
   localparam int HostPoison = 3;
   localparam int HostDrop = 4;
+  localparam int HostCrs = 5;
 
   localparam int NoQueue = -1;
   localparam int PrintLimit = 10;
@@ -304,7 +305,7 @@ package bsp_ref_pkg;
 
     protected function status_e host_status(int kind);
       case (kind)
-        HostUr: return ST_CPL_UR;
+        HostUr, HostCrs: return ST_CPL_UR;
         HostCa: return ST_CPL_CA;
         HostPoison: return ST_POISON;
         default: return ST_TIMEOUT;
@@ -313,7 +314,7 @@ package bsp_ref_pkg;
 
     protected function fault_kind_e host_fault(int kind);
       case (kind)
-        HostUr: return FK_CPL_UR;
+        HostUr, HostCrs: return FK_CPL_UR;
         HostCa: return FK_CPL_CA;
         HostPoison: return FK_CPL_POISON;
         default: return FK_CPL_TIMEOUT;
@@ -603,9 +604,12 @@ package bsp_ref_pkg;
       if (dev_off >= size) aperture_end = 0;
       else if (dev_off + len > size || dev_off + len < dev_off) aperture_end = size - dev_off;
       else aperture_end = len;
+      // Mask the offset to bits [47:0], because from 2^63 on it is a negative longint, which
+      // the fault check takes as any address
       if (aperture_end < issue_end)
         events.push_back('{aperture_end, ST_APERTURE, FK_APERTURE,
-                           longint'(dev_off + request_start(func, d2h, iova, aperture_end))});
+                           longint'((dev_off + request_start(func, d2h, iova, aperture_end)) &
+                                    64'h0000_ffff_ffff_ffff)});
       if (aperture_end > issue_end) aperture_end = issue_end;
 
       // Find failing host reads

@@ -47,6 +47,19 @@ module bsp_host_bfm
   bsp_rng rng = new(1);
   bit trace = 0;
 
+  // Host ranges answered after their own latency, without jitter
+  typedef struct {
+    addr_t base;
+    addr_t size;
+    int unsigned latency;
+  } latency_range_t;
+
+  latency_range_t latency_ranges[$];
+
+  function automatic void range_latency(addr_t base, addr_t size, int unsigned cycles);
+    latency_ranges.push_back('{base, size, cycles});
+  endfunction
+
   initial trace = $test$plusargs("TRACE_RQ");
 
   function automatic void set_seed(int unsigned value);
@@ -328,11 +341,11 @@ module bsp_host_bfm
       ch.tag = 8'(rd.tag);
       ch.lower_addr = piece_start[6:0];
       ch.byte_count = 12'(remaining);
-      if (err >= 0 && index == position && (kind == HE_UR || kind == HE_CA)) begin
+      if (err >= 0 && index == position && kind inside {HE_UR, HE_CA, HE_CRS}) begin
         ch.dw0.fmt = FmtNoData3;
         ch.dw0.kind = TypeCpl;
         ch.dw0.length = 0;
-        ch.status = (kind == HE_UR) ? CPL_UR : CPL_CA;
+        ch.status = (kind == HE_UR) ? CPL_UR : (kind == HE_CRS) ? CPL_CRS : CPL_CA;
         tlp.hdr = hdr_t'(ch);
         tlp.dw_en.push_back('0);
         tlp.data.push_back('0);
@@ -432,6 +445,10 @@ module bsp_host_bfm
     rd.start = start;
     rd.bytes = bytes;
     rd.ready_cycle = cycle + longint'(latency) + longint'(rng.below(latency_jitter + 1));
+    foreach (latency_ranges[i])
+      if (start >= latency_ranges[i].base &&
+          start < latency_ranges[i].base + latency_ranges[i].size)
+        rd.ready_cycle = cycle + longint'(latency_ranges[i].latency);
     rd.accept_cycle = cycle;
     rd.writes_ahead = write_headers;
     tag_busy[tag] = 1;

@@ -143,7 +143,8 @@ package bsp_tb_pkg;
     HE_UR,
     HE_CA,
     HE_POISON,
-    HE_DROP
+    HE_DROP,
+    HE_CRS
   } host_err_e;
 
   typedef struct {
