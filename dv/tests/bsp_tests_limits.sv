@@ -173,8 +173,8 @@
     if (copies[0].recorded + copies[1].recorded != 2)
       tb_error("the 4-line copies of f0 did not complete");
 
-    // Open the pool by 12 lines so that f0 can finish
-    set_quotas(1, 2, 216, 100, 1024);
+    // Open the pool by 72 lines so that f0 can finish
+    set_quotas(1, 2, 216, 40, 1024);
     wait_functions(everyone, 40_000);
     check_all();
   endtask
@@ -279,7 +279,8 @@
   endtask
 
   // Data reads of a function in a host range accepted after a cycle
-  function automatic int reads_after(int func, longint unsigned from, addr_t low, addr_t high);
+  function automatic int reads_after(int func, longint unsigned from, addr_t low, addr_t high,
+                                     bit report = 0);
     int count = 0;
     foreach (bsp_tb_top.u_host.read_log[i]) begin
       if (bsp_tb_top.u_host.read_log[i].func != func ||
@@ -287,7 +288,7 @@
           bsp_tb_top.u_host.read_log[i].cycle <= from ||
           bsp_tb_top.u_host.read_log[i].start < low || bsp_tb_top.u_host.read_log[i].start >= high)
         continue;
-      if (count == 0 && from >= last_ur_taken && last_ur_taken > 0)
+      if (count == 0 && report)
         tb_note($sformatf("read of %h issued %0d cycles after the UR",
                           bsp_tb_top.u_host.read_log[i].start,
                           bsp_tb_top.u_host.read_log[i].cycle - last_ur_taken));
@@ -321,12 +322,15 @@
     wait_records(40_000);
     tb_note($sformatf("UR taken at cycle %0d, record at cycle %0d", last_ur_taken,
                       record_log.size() > 0 ? record_log[0].cycle : 0));
-    late = reads_after(0, last_ur_taken + HaltPipeline, 0, '1);
+    late = reads_after(0, last_ur_taken + HaltPipeline, 0, '1, 1);
     if (last_ur_taken == 0) tb_error("no UR completion was taken");
     else if (late > 0)
       tb_error($sformatf("%0d data reads issued more than %0d cycles after the UR", late,
                          HaltPipeline));
     expect_halt(0, 0, ST_CPL_UR);
+
+    // Allow for the walk of the message address at the slow table latency
+    wait_messages(10_000);
     check_all();
   endtask
 
@@ -359,7 +363,7 @@
     tb_note($sformatf("UR taken at cycle %0d, %0d reads of the next descriptor before it",
                       last_ur_taken, reads_after(0, 0, next, next + 16384) -
                       reads_after(0, last_ur_taken, next, next + 16384)));
-    late = reads_after(0, last_ur_taken + HaltPipeline, next, next + 16384);
+    late = reads_after(0, last_ur_taken + HaltPipeline, next, next + 16384, 1);
     if (last_ur_taken == 0) tb_error("no UR completion was taken");
     else if (late > 0)
       tb_error($sformatf("the discarded descriptor issued %0d data reads more than %0d cycles after the UR",
@@ -397,9 +401,13 @@
   task automatic stall_rq(input bit header, input int cycles);
     int unsigned writes = bsp_tb_top.u_host.writes_seen;
     while (bsp_tb_top.u_host.writes_seen < writes + 8) wait_cycles(1);
-    tb_note($sformatf("holding RQ %s ready low", header ? "header" : "data"));
-    if (header) bsp_tb_top.u_host.hdr_stall_pct = 100;
-    else bsp_tb_top.u_host.data_stall_pct = 100;
+    if (header) begin
+      tb_note("holding RQ header ready low");
+      bsp_tb_top.u_host.hdr_stall_pct = 100;
+    end else begin
+      tb_note("holding RQ data ready low");
+      bsp_tb_top.u_host.data_stall_pct = 100;
+    end
     wait_cycles(cycles);
     bsp_tb_top.u_host.hdr_stall_pct = 0;
     bsp_tb_top.u_host.data_stall_pct = 0;
