@@ -1063,10 +1063,10 @@ package bsp_ref_pkg;
       return 0;
     endfunction
 
-    // Queue that a refused write names. The unused half of a queue block may name any.
+    // Queue that a refused write names, 0 outside the queue registers
     protected function int mmio_queue(int bar, addr_t word);
       if (bar != FuncBar || word >= QueueRegEnd) return 0;
-      if (word[5:0] >= 6'h20) return NoQueue;
+      if (word[5:0] >= 6'h20) return 0;
       return int'(word / addr_t'(FnQueueStride));
     endfunction
 
@@ -1143,7 +1143,7 @@ package bsp_ref_pkg;
       else mapped = bar == MgmtBar && func == 0 && mgmt_word_mapped(word);
       if (!func_enabled(func) || !func_mse[func] || !mapped || lane + nbytes > 8) begin
         int qnum = mmio_queue(bar, word);
-        add_fault(func, qnum, FK_MMIO, 1, 0, (qnum == NoQueue) ? -1 : longint'(offset));
+        add_fault(func, qnum, FK_MMIO, 1, 0, longint'(offset));
         return;
       end
 

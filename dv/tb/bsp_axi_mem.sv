@@ -49,6 +49,8 @@ module bsp_axi_mem
   int unsigned ar_stall_pct = 0;
   int unsigned r_gap_pct = 0;
   int unsigned b_latency = 4;
+  int unsigned r_latency_min = 0;
+  int unsigned r_latency_max = 0;
   bit check_targets = 1;
 
   bsp_rng rng = new(9);
@@ -61,6 +63,7 @@ module bsp_axi_mem
     int id;
     addr_t addr;
     int len;
+    longint unsigned ready_cycle;
   } burst_t;
 
   typedef struct {
@@ -244,6 +247,9 @@ module bsp_axi_mem
         ar.id = int'(arid_i);
         ar.addr = addr_t'(araddr_i);
         ar.len = int'(arlen_i);
+        ar.ready_cycle = cycle + longint'(r_latency_min);
+        if (r_latency_max > r_latency_min)
+          ar.ready_cycle += longint'(rng.below(r_latency_max - r_latency_min + 1));
         first = ar.addr & ~addr_t'(63);
         check_burst("AR", ar.addr, ar.len, arsize_i, arburst_i);
         window = window_of(ar.addr);
@@ -263,7 +269,8 @@ module bsp_axi_mem
           r_beat++;
         end
       end
-      if (!(rvalid_o && !rready_i) && ar_queue.size() > 0 && !rng.chance(r_gap_pct)) begin
+      if (!(rvalid_o && !rready_i) && ar_queue.size() > 0 && ar_queue[0].ready_cycle <= cycle &&
+          !rng.chance(r_gap_pct)) begin
         automatic addr_t beat_addr = (ar_queue[0].addr & ~addr_t'(63)) + addr_t'(64 * r_beat);
         rvalid_o <= 1'b1;
         rid_o <= AxiIdW'(ar_queue[0].id);

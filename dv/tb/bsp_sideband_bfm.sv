@@ -105,6 +105,43 @@ module bsp_sideband_bfm
     flr_drop[func] = 1'b1;
   endtask
 
+  // Change bus mastering at once, for a caller woken at a falling edge
+  function automatic void set_bme_now(input int func, input bit bme);
+    sb_bme_o[func] <= bme;
+    model_sideband(func, bme, sb_mse_o[func], sb_msix_en_o[func], sb_msix_mask_o[func],
+                   int'(sb_mps_o[func]), int'(sb_mrrs_o[func]));
+  endfunction
+
+  // Raise a lone FLR request at once, for a caller woken at a falling edge. The FLR driver may run
+  // before or after the caller at this edge, so the bit goes to both the output and flr_raise.
+  // A drop of another function's request at the same edge can be lost.
+  task automatic flr_at_falling_edge(input int func);
+    flr_raise[func] = 1'b1;
+    sb_flr_o <= sb_flr_o | flr_raise;
+    flr_request_log[func].push_back(cycle);
+    model_flr(func);
+    @(posedge clk_i);
+    flr_drop[func] = 1'b1;
+  endtask
+
+  // PF FLR as the controller applies it, with VF Enable, bus mastering, memory space and MSI-X
+  // Enable of every function cleared in the cycle of the request
+  task automatic flr_pf_clear_all();
+    @(posedge clk_i);
+    sb_vf_enable_o <= 1'b0;
+    sb_bme_o <= '0;
+    sb_mse_o <= '0;
+    sb_msix_en_o <= '0;
+    flr_raise[0] = 1'b1;
+    flr_request_log[0].push_back(cycle);
+    model_flr(0);
+    model_vfs(0, int'(sb_num_vfs_o));
+    for (int f = 0; f < int'(NumFunc); f++)
+      model_sideband(f, 0, 0, 0, sb_msix_mask_o[f], int'(sb_mps_o[f]), int'(sb_mrrs_o[f]));
+    @(posedge clk_i);
+    flr_drop[0] = 1'b1;
+  endtask
+
   // Tell a fresh model what the sideband holds now
   function automatic void mirror();
     model_vfs(sb_vf_enable_o, int'(sb_num_vfs_o));

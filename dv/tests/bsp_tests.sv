@@ -472,9 +472,9 @@ module bsp_tests;
   // Tests
 
   // Present a write from reset release and check it lands in the first ready cycle
-  task automatic first_cycle_access(input longint unsigned value);
+  task automatic first_cycle_access(input longint unsigned value, input int reset_cycles = 16);
     int id;
-    bsp_tb_top.reset_dut(16);
+    bsp_tb_top.reset_dut(reset_cycles);
     fork
       wait_ready();
       reg_write(0, 0, int'(bsp_dpi_queue_reg(1, QDescBase)), value);
@@ -1402,5 +1402,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_random.sv"
 `include "dv/tests/bsp_tests_cover.sv"
 `include "dv/tests/bsp_tests_mut.sv"
+`include "dv/tests/bsp_tests_teardown.sv"
 
 endmodule
