@@ -86,6 +86,17 @@
     tb_error($sformatf("f%0d still refuses MMIO 2,000 cycles after bus mastering returned", func));
   endtask
 
+  // Disable a queue, set its rings and enable it again, all posted back to back
+  task automatic post_queue_writes(input int func, input int queue);
+    queue_state_t state = queues[func * 16 + queue];
+    void'(post_write(func, 0, int'(bsp_dpi_queue_reg(queue, QCtrl)),
+                     longint'(bsp_dpi_queue_ctrl(0, state.log2, state.vector)), 4));
+    void'(post_write(func, 0, int'(bsp_dpi_queue_reg(queue, QDescBase)), state.desc_iova, 8));
+    void'(post_write(func, 0, int'(bsp_dpi_queue_reg(queue, QCplBase)), state.cpl_iova, 8));
+    void'(post_write(func, 0, int'(bsp_dpi_queue_reg(queue, QCtrl)),
+                     longint'(bsp_dpi_queue_ctrl(1, state.log2, state.vector)), 4));
+  endtask
+
   // Doorbell of two descriptors, then a bus-master clear first sampled at the given edge after
   // the doorbell was accepted, then a restart once bus mastering is back
   task automatic doorbell_then_bme_clear(input int func, input int edge_count,
@@ -96,8 +107,9 @@
     longint unsigned accepted;
     longint unsigned tail;
     longint unsigned stop;
-    string label = $sformatf("f%0d%s, clear sampled at edge %0d", func,
-                             rewrite_queue ? " after four queue writes" : "", edge_count);
+    string label = $sformatf("f%0d, clear sampled at edge %0d", func, edge_count);
+
+    if (rewrite_queue) label = {label, ", four queue writes ahead"};
 
     // Post two descriptors and keep CQ quiet
     add_copy(func, 0, DIR_H2D, 1024);
@@ -105,14 +117,7 @@
     wait_cycles(200);
 
     // Send the queue writes and the doorbell back to back
-    if (rewrite_queue) begin
-      void'(post_write(func, 0, int'(bsp_dpi_queue_reg(0, QCtrl)),
-                       longint'(bsp_dpi_queue_ctrl(0, state.log2, state.vector)), 4));
-      void'(post_write(func, 0, int'(bsp_dpi_queue_reg(0, QDescBase)), state.desc_iova, 8));
-      void'(post_write(func, 0, int'(bsp_dpi_queue_reg(0, QCplBase)), state.cpl_iova, 8));
-      void'(post_write(func, 0, int'(bsp_dpi_queue_reg(0, QCtrl)),
-                       longint'(bsp_dpi_queue_ctrl(1, state.log2, state.vector)), 4));
-    end
+    if (rewrite_queue) post_queue_writes(func, 0);
     id = post_write(func, 0, int'(bsp_dpi_doorbell(0)), 2, 4);
 
     // Clear bus mastering so that the edge given first samples it low
@@ -130,16 +135,16 @@
 
     // Restart and expect both records
     restart_queue(func, 0);
-    stop = cycle + 6000;
+    stop = cycle + 3000;
     while (!(copies[first].recorded && copies[first + 1].recorded) && cycle < stop)
       wait_cycles(16);
     tb_note($sformatf("measure: %s: tail %0d, %0d of 2 records after the restart", label,
                       tail[15:0], int'(copies[first].recorded) + int'(copies[first + 1].recorded)));
     if (!(copies[first].recorded && copies[first + 1].recorded))
-      tb_error($sformatf("%s: records missing 6,000 cycles after the restart", label));
+      tb_error($sformatf("%s: records missing 3,000 cycles after the restart", label));
   endtask
 
-  // Two writes, the second a doorbell to a disabled queue, then an FLR first sampled at the given
+  // Four queue writes and a doorbell to a disabled queue, then an FLR first sampled at the given
   // edge after the doorbell was accepted
   task automatic writes_then_flr(input int func, input int edge_count);
     int id;
@@ -147,8 +152,8 @@
     longint unsigned stop;
     string label = $sformatf("f%0d, FLR sampled at edge %0d", func, edge_count);
 
-    // Send a queue write and the doorbell back to back
-    void'(post_write(func, 0, int'(bsp_dpi_queue_reg(1, QDescBase)), 64'h0000_0055_0000_0100, 8));
+    // Send the writes back to back
+    post_queue_writes(func, 0);
     id = post_write(func, 0, int'(bsp_dpi_doorbell(3)), 5, 4);
 
     // Request the FLR so that the edge given first samples it
@@ -175,8 +180,7 @@
     set_budget(150_000);
     init_dut();
     bsp_tb_top.u_host.latency = 150;
-    for (int f = 1; f <= 12; f++) bring_up(f, 1, 0, 1, 5);
-    for (int f = 13; f <= 14; f++) enable_function(f);
+    for (int f = 1; f <= 14; f++) bring_up(f, 1, 0, 1, 5);
     tb_note("14 VFs up");
 
     // Sweep the first edge that samples the clear
