@@ -216,6 +216,9 @@ package bsp_tb_pkg;
   addr_t table_end = 64'h0000_0000_0100_0000;
   addr_t xlat_root[int];
 
+  // Set bit 3 of new level 0 entries, which the block ignores at that level
+  bit level0_leaf_bit = 1;
+
   function automatic addr_t table_page();
     addr_t page = next_page;
     if (next_page >= table_end) tb_error("table pages exhausted");
@@ -276,7 +279,7 @@ package bsp_tb_pkg;
                                    bit write);
     addr_t table_base = table_at(func, iova, level);
     addr_t slot = table_base + addr_t'(8 * ((iova >> (30 - 9 * level)) & 511));
-    stim_host64(slot, pte(pa, read, write, 1));
+    stim_host64(slot, pte(pa, read, write, level < 2 || level0_leaf_bit));
   endfunction
 
   function automatic void unmap_leaf(int func, addr_t iova, int level);
@@ -304,7 +307,7 @@ package bsp_tb_pkg;
       if (!entry.valid) return 0;
       if (entry.leaf || level == 2) begin
         addr_t mask = (addr_t'(1) << (30 - 9 * level)) - 1;
-        if (!entry.leaf || !entry.read || (write && !entry.write)) return 0;
+        if (!entry.read || (write && !entry.write)) return 0;
         pa = (addr_t'({entry.ppn, 12'h000}) & ~mask) | (iova & mask);
         return 1;
       end
@@ -516,6 +519,7 @@ package bsp_tb_pkg;
     bypass.delete();
     queue_vector.delete();
     next_page = 64'h0000_0000_0010_0000;
+    level0_leaf_bit = 1;
   endfunction
 
 endpackage

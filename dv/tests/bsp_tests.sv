@@ -1402,5 +1402,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_random.sv"
 `include "dv/tests/bsp_tests_cover.sv"
 `include "dv/tests/bsp_tests_mut.sv"
+`include "dv/tests/bsp_tests_xlat.sv"
 
 endmodule
