@@ -1404,5 +1404,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_mut.sv"
 `include "dv/tests/bsp_tests_limits.sv"
 `include "dv/tests/bsp_tests_teardown.sv"
+`include "dv/tests/bsp_tests_xlat.sv"
 
 endmodule
