@@ -1422,7 +1422,7 @@ Teardown of a function starts on an FLR request, a bus-master clear, or the VF l
 * no record and no message is sent,
 * an invalidation of the whole function runs.
 
-A CQ request accepted before a teardown starts is applied as if the teardown came after it.
+A CQ request accepted before a teardown starts is applied as if the teardown came after it. A request accepted at or before the rising edge that first registers the sideband change counts as accepted before it, and the teardown waits until the request has been applied, so the scrub acts on its result and its faults.
 
 Requests of the function that were already queued may reach the RQ gate and be dropped there with FK_GATE_DROP, and the number of such entries is not specified.
 
