@@ -10,6 +10,8 @@ TB_SOURCES := dv/model/bsp_mem_pkg.sv $(TB_REF) dv/tb/bsp_tb_pkg.sv dv/tb/bsp_ho
   dv/tb/bsp_mmio_bfm.sv dv/tb/bsp_sideband_bfm.sv dv/tb/bsp_axi_mem.sv dv/tests/bsp_tests.sv \
   dv/tb/bsp_tb_top.sv dv/tb/bsp_dpi.c
 TB_OPT ?= -O1
+# C++ compile jobs of one build; each can take 2 GB
+TB_BUILD_JOBS ?= 2
 # Run TB_JOBS tests at a time, longest first by the times that the last run kept in TB_DIR, or by
 # TB_TIMES when TB_DIR has none yet
 TB_JOBS ?= 1
@@ -25,7 +27,7 @@ TB_INIT_SOURCES := $(if $(TB_RANDOM_INIT),dv/tb/bsp_tb_init_pkg.sv dv/tb/bsp_tb_
   dv/tb/bsp_tb_init_fakeregfile.sv dv/tb/bsp_tb_init_ram_1p.sv dv/tb/bsp_tb_init_ram_1r1w.sv \
   dv/tb/bsp_tb_init_reset.sv dv/tb/bsp_tb_init_bind.sv dv/tb/bsp_tb_init.vlt)
 TB_INIT_FLAGS := --x-assign unique --x-initial unique
-TB_FLAGS := --binary --timing --assert --build-jobs 2 -j 2 --timescale 1ps/1ps \
+TB_FLAGS := --binary --timing --assert --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS) --timescale 1ps/1ps \
   --output-split 20000 --output-split-cfuncs 20000 \
   --top-module bsp_tb_top -Wno-fatal --MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0" -CFLAGS "-I$(CURDIR)/sw/include" \
   $(if $(TB_REF),+define+BSP_REF_MODEL) $(addprefix +define+,$(TB_DEFINES)) $(addprefix -y ,$(wildcard $(TB_RTL_ROOT)/rtl/*/)) \

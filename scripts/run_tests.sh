@@ -10,6 +10,7 @@ mkdir -p "$logs"
 # top-level tests share one queue, one worker per core. The macros suite builds its own testbench
 # on the macro tiles that are taped out and runs a short list on it
 top_jobs=${TOP_JOBS:-$(nproc)}
+build_jobs=$(( $(nproc) / 2 > 2 ? $(nproc) / 2 : 2 ))
 suites=(
   "macros|make -s -f dv/tests.mk run TB_DIR=build/tb-macros TB_DEFINES=BSP_ASAP7_MACROS TB_COVERAGE= TB_LIST=dv/tests/list_macros.txt TB_JOBS=2"
   "unit_cpl|make -s -f dv/unit/cpl/unit.mk run"
@@ -33,7 +34,7 @@ for entry in "${suites[@]}"; do
   if [ $built = unknown ] && [[ $name == top* ]]; then
     echo "test: building the top-level testbench"
     build_start=$SECONDS
-    if make -s -f dv/tests.mk tb-build >"$logs/top_build.log" 2>&1; then
+    if make -s -f dv/tests.mk tb-build TB_BUILD_JOBS=$build_jobs >"$logs/top_build.log" 2>&1; then
       built=yes
       echo "test: top-level build took $((SECONDS - build_start)) s"
     else
