@@ -104,8 +104,8 @@ module bsp_xlat_inv
   assign take_head = state_q == INV_IDLE && head_ok && (requests == '0 || merge_head);
   assign cmd_pop_o = take_head;
 
-  assign first_region = scope_q.first[2*SetW-1:0] & RegionLowMask;
-  assign last_region = scope_q.last[2*SetW-1:0] & RegionLowMask;
+  assign first_region = scope_q.first[LevelIndexW+:2*SetW];
+  assign last_region = scope_q.last[LevelIndexW+:2*SetW];
 
   // Saturate the range end at the top of the IOVA space
   assign last_sum = {1'b0, scope_q.first} + (PageW + 1)'(pages_q);
@@ -154,7 +154,7 @@ module bsp_xlat_inv
         // set of each of its pages. A long range or a whole function visits every set.
         sweep_page_d = scope_q.first[2*SetW-1:0];
         if (scope_q.range && pages_q < 16'(Leaf4kSets)) begin
-          sweep_set_d = leaf_set(sweep_func_q, first_region);
+          sweep_set_d = pointer_set(sweep_func_q, first_region);
           sweep_left_d = (SetW + 1)'(pages_q);
           sweep_range_d = 1'b1;
           sweep_pointers_d = 2'd2;
@@ -171,7 +171,7 @@ module bsp_xlat_inv
       end
       INV_SWEEP: begin
         if (sweep_ready_i && sweep_pointers_q == 2'd2) begin
-          sweep_set_d = leaf_set(sweep_func_q, last_region);
+          sweep_set_d = pointer_set(sweep_func_q, last_region);
           sweep_pointers_d = 2'd1;
         end else if (sweep_ready_i && sweep_pointers_q == 2'd1) begin
           sweep_set_d = leaf_set(sweep_func_q, sweep_page_q);

@@ -116,7 +116,7 @@ module bsp_xlat_leaf
   always_comb begin
     for (int unsigned w = 0; w < Leaf4kWays; w++) begin
       page_t way_page, way_last;
-      way_page = leaf_page(p2_set_q, way_data[w].func, way_data[w].vtag);
+      way_page = leaf_page(p2_set_q, way_data[w].func, way_data[w].pointer, way_data[w].vtag);
       way_last = way_data[w].pointer ? {way_page[PageW-1:LevelIndexW], {LevelIndexW{1'b1}}}
                                      : way_page;
       hit[w] = p2_valid_q[w] && way_data[w].func == p2_func_q

@@ -21,9 +21,6 @@ package bsp_xlat_pkg;
   localparam int unsigned FillAhead = 3;
   localparam int unsigned FuncShift = SetW - FuncW;
 
-  // Page bits that select a set and stay in the first page of a 2 MiB region
-  localparam logic [2*SetW-1:0] RegionLowMask = ~(2 * SetW)'((64'd1 << LevelIndexW) - 1);
-
   typedef logic [PageW-1:0] page_t;
   typedef logic [PpnW-1:0] ppn_t;
   typedef logic [SetW-1:0] set_t;
@@ -79,7 +76,7 @@ package bsp_xlat_pkg;
   } assoc_fill_t;
 
   // 4 KiB leaf as stored in one way, or a pointer to the bottom table of a 2 MiB region, kept
-  // under the region's first page
+  // under the region's first page and placed by pointer_set
   typedef struct packed {
     func_t func;
     logic  pointer;
@@ -144,8 +141,16 @@ package bsp_xlat_pkg;
     return page_low[SetW-1:0] ^ page_low[2*SetW-1:SetW] ^ (set_t'(func) << FuncShift);
   endfunction
 
-  // Recover the page of a cached leaf from its set, tag and function
-  function automatic page_t leaf_page(set_t set, func_t func, vtag_t vtag);
+  // Place a table pointer by its region number. Hashing the first page of the region instead
+  // would put every pointer in an even set, the set of that page's own leaf.
+  function automatic set_t pointer_set(func_t func, logic [2*SetW-1:0] region_low);
+    return region_low[SetW-1:0] ^ region_low[2*SetW-1:SetW] ^ (set_t'(func) << FuncShift);
+  endfunction
+
+  // Recover the page of a cached leaf from its set, tag and function. A pointer's page bits
+  // below the tag are zero.
+  function automatic page_t leaf_page(set_t set, func_t func, logic pointer, vtag_t vtag);
+    if (pointer) return {vtag, SetW'(0)};
     return {vtag, set ^ vtag[SetW-1:0] ^ (set_t'(func) << FuncShift)};
   endfunction
 

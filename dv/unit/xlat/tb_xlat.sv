@@ -378,6 +378,7 @@ module tb_xlat;
                         bsp_xlat_pkg::leaf_page(
                             dut.u_lookup.u_leaf.p3_set_q,
                             dut.u_lookup.u_leaf.p3_func_q,
+                            dut.u_lookup.u_leaf.p3_pointer_q,
                             dut.u_lookup.u_leaf.p3_vtag_q
                         ),
                         dut.u_lookup.p3_q.ppn,
@@ -806,6 +807,44 @@ module tb_xlat;
     walk_latency_min = 2;
     walk_latency_max = 40;
     walk_ready_pct   = 80;
+  endtask
+
+  // Table pointers of consecutive regions take odd and even sets, apart from their first leaves
+  task automatic test_pointer_sets();
+    localparam logic [63:0] RegionSpread = 64'h0000_0003_0000_0000;
+    xlat_rsp_t got;
+    int odd, even, shared;
+    set_root(7, new_table());
+    for (int r = 0; r < 16; r++) begin
+      map(7, RegionSpread + (64'(r) << 21), 0, leaf_ppn(7, r), 1, 1);
+      lookup(r % 2, 7, RegionSpread + (64'(r) << 21), 0, got);
+    end
+    wait_idle();
+    repeat (20) @(negedge clk);
+
+    // Count pointer sets by parity and those shared with a first leaf
+    odd = 0;
+    even = 0;
+    shared = 0;
+    for (int set = 0; set < Leaf4kSets; set++) begin
+      for (int w = 0; w < Leaf4kWays; w++) begin
+        if (!dut.u_lookup.u_leaf.valid_q[set][w] || peek_entry[w][set].func != 7) continue;
+        if (!peek_entry[w][set].pointer) continue;
+        if (set % 2 == 1) odd++;
+        else even++;
+        for (int v = 0; v < Leaf4kWays; v++) begin
+          if (dut.u_lookup.u_leaf.valid_q[set][v] && peek_entry[v][set].func == 7
+              && !peek_entry[v][set].pointer && peek_entry[v][set].vtag == peek_entry[w][set].vtag)
+            shared++;
+        end
+      end
+    end
+    $display("  16 pointers: %0d in odd sets, %0d in even sets, %0d beside their first leaf", odd,
+             even, shared);
+    if (odd + even != 16) fail($sformatf("%0d pointers cached", odd + even));
+    if (odd == 0 || even == 0) fail("pointers take sets of one parity");
+    if (shared != 0) fail($sformatf("%0d pointers share the set of their first leaf", shared));
+    forget_answers();
   endtask
 
   function automatic int assoc_count(bit large_cache, int func);
@@ -1345,6 +1384,10 @@ module tb_xlat;
     $display("xlat: slow walks");
     test_slow_walks();
     finish_test("slow_walks");
+
+    $display("xlat: pointer sets");
+    test_pointer_sets();
+    finish_test("pointer_sets");
 
     $display("xlat: occupancy caps");
     test_caps();
