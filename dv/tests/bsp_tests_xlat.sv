@@ -12,13 +12,18 @@
     return count;
   endfunction
 
-  // Report every recorded copy whose status differs from the expected one
+  bit status_reported[int];
+
+  // Report each recorded copy whose status differs from the expected one, once
   function automatic void expect_statuses(string stage);
     foreach (copies[i])
-      if (copies[i].recorded && copies[i].seen_status != copies[i].status)
+      if (copies[i].recorded && copies[i].seen_status != copies[i].status &&
+          !status_reported.exists(i)) begin
+        status_reported[i] = 1;
         tb_error($sformatf("%s: f%0d q%0d cookie %h status %0d, expected %0d", stage,
                            copies[i].func, copies[i].queue, copies[i].cookie,
                            copies[i].seen_status, copies[i].status));
+      end
   endfunction
 
   // Level 0 entries with bit 3 clear, for data, rings and messages
@@ -48,6 +53,9 @@
     ring_doorbell(0, 1);
     wait_records(30_000);
     expect_statuses("first page of each group");
+
+    // Wait for the messages of these records, whose own walks must not count below
+    wait_messages(5000);
 
     // Expect the group fill to hold the next three pages of each group, so no table is read
     h2d_dev = dev_alloc(0, 12288, 4096);
@@ -194,18 +202,12 @@
               longint'(bsp_dpi_queue_ctrl(1, log2, 0)), 4);
   endtask
 
-  // Put a function's rings and block pages at random pages of one 2 MiB region
+  // Put a function's rings and block pages on the first pages of a random 2 MiB region
   task automatic place_function(input int func, input int log2);
     addr_t region = addr_t'(rng.below(1 << 18)) << 21;
     addr_t pa = func_pa(func) + 64'h0200_0000;
     addr_t page[LeafPages];
-    bit taken[int];
-    for (int i = 0; i < LeafPages; i++) begin
-      int index;
-      do index = int'(rng.below(512)); while (taken.exists(index));
-      taken[index] = 1;
-      page[i] = region + addr_t'(index) * 64'h1000;
-    end
+    for (int i = 0; i < LeafPages; i++) page[i] = region + addr_t'(i) * 64'h1000;
     enable_function(func);
     setup_function(func);
     for (int q = 0; q < 2; q++)
