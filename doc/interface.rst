@@ -571,7 +571,7 @@ Program the controller's MSI-X capability of every function with a table of 16 e
 Device port
 ===========
 
-The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. Any response other than OKAY is an error.
+The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. While ``m_axi_rvalid_i`` is high, ``m_axi_rready_o`` is low for at most 8 cycles in a row, not counting cycles in which the second burst of a request split at a device 4 KiB boundary waits for ``m_axi_arready_i``. Any response other than OKAY is an error.
 
 An access of function f is an offset into f's aperture, and the AXI address is the aperture base plus the offset. Every burst must lie wholly inside the aperture, that is, every byte it touches has an offset below the aperture size. Each request is checked against the aperture just before its first burst is issued. A D2H request with any byte outside reads nothing, and an H2D request writes its first burst only if it lies inside and its second only if both do. Each copy request maps to one burst, or to two where its device range crosses a 4 KiB boundary.
 
@@ -1301,7 +1301,7 @@ Table reads are the PF's own requests. While the PF has no bus mastering or is i
 Descriptor errors
 -----------------
 
-When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. If several requests fail, the record carries the status of one of them. An H2D request whose read fails issues no AXI write, so it never raises FK_AXI_WR. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
+When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. A request counts as issued once the scheduler has passed it toward RQ, so up to 8 reads or 4 writes of the descriptor that were already queued for RQ can still be sent after the failure is known. If several requests fail, the record carries the status of one of them. An H2D request whose read fails issues no AXI write, so it never raises FK_AXI_WR. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
 
 .. list-table:: Error cases
    :header-rows: 1
@@ -1367,7 +1367,7 @@ When a request of a descriptor fails, the block issues no further request for it
 Queue halt and restart
 ----------------------
 
-A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records and issue no new request, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
+A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records and issue no new request once the queue has halted, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
 
 To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 
