@@ -71,6 +71,8 @@ module bsp_xlat_lookup
 
   localparam int unsigned ClientW = $clog2(NumXlatClient);
   localparam walker_mask_t MsixWalkerMask = walker_mask_t'(1) << (NumWalker - 1);
+  localparam int unsigned MsixSlot = NumLookupSlot - 1;
+  localparam int unsigned OwedWaitW = 9;
 
   typedef logic [NumLookupSlot-1:0] slot_mask_t;
   typedef logic [ClientW-1:0] client_t;
@@ -94,6 +96,7 @@ module bsp_xlat_lookup
     logic valid;
     op_kind_e kind;
     lookup_slot_t slot;
+    logic no_slot;
     client_t client;
     logic [XlatIdW-1:0] id;
     func_t func;
@@ -137,6 +140,10 @@ module bsp_xlat_lookup
   ppn_t p3_root_q;
   client_t client_pointer_q;
 
+  // Slot rounds
+  func_mask_t owed_q, served_q, later_q;
+  logic [OwedWaitW-1:0] owed_wait_q;
+
   // Outputs
   logic [NumXlatClient-1:0] rsp_valid_q;
   xlat_rsp_t rsp_q;
@@ -145,7 +152,11 @@ module bsp_xlat_lookup
 
   slot_mask_t respond_ready, waiting, free_slot;
   lookup_slot_t respond_slot, replay_slot, replay_after, free_index, replay_pointer_q;
-  logic respond_any, replay_any, free_any, walker_any, msix_walker_any;
+  lookup_slot_t client_slot;
+  logic respond_any, replay_any, free_any, client_slot_any, walker_any, msix_walker_any;
+  logic slot_allowed, grant, owed_retry, owed_timeout;
+  func_t client_func;
+  func_mask_t owed_next, served_next, later_next;
   walker_mask_t walker_usable;
   logic take_respond, take_sweep, take_fill, take_replay, take_client;
   client_t client_pick;
@@ -166,7 +177,7 @@ module bsp_xlat_lookup
   logic stale_now, teardown_now, epoch_ok, range_fault;
   walker_mask_t merge_now;
   walker_t merge_index, free_walker;
-  logic upper_fine, respond, attach, wait_walker, start, probe;
+  logic upper_fine, respond, attach, wait_walker, start, probe, slot_done, slot_short;
   walker_t attach_walker;
   xlat_rsp_t rsp;
   walk_result_t result;
@@ -229,14 +240,14 @@ module bsp_xlat_lookup
       if (respond_ready[s]) respond_slot = lookup_slot_t'(s);
       if (waiting[s]) replay_slot = lookup_slot_t'(s);
       if (waiting[s] && lookup_slot_t'(s) >= replay_pointer_q) replay_after = lookup_slot_t'(s);
-      if (free_slot[s]) free_index = lookup_slot_t'(s);
+      if (free_slot[s] && s != MsixSlot) free_index = lookup_slot_t'(s);
     end
     if ((waiting & ~((slot_mask_t'(1) << replay_pointer_q) - 1'b1)) != '0) begin
       replay_slot = replay_after;
     end
     respond_any = respond_ready != '0;
     replay_any = waiting != '0;
-    free_any = free_slot != '0;
+    free_any = (free_slot & ~(slot_mask_t'(1) << MsixSlot)) != '0;
   end
 
   // Pick a client, round robin
@@ -252,6 +263,21 @@ module bsp_xlat_lookup
         client_pick = candidate;
         client_any  = 1'b1;
       end
+    end
+  end
+
+  // Give the picked client a free slot. While functions are owed a slot, only they are given one,
+  // and others' misses are retried. The last slot is kept for MSI-X lookups, which never wait for
+  // a round.
+  assign client_func = req_i[client_pick].func;
+  assign slot_allowed = owed_q == '0 || owed_q[client_func];
+
+  always_comb begin
+    client_slot = free_index;
+    client_slot_any = free_any && slot_allowed;
+    if (client_pick == client_t'(XC_MSIX)) begin
+      client_slot_any = free_any || free_slot[MsixSlot];
+      if (!free_any) client_slot = lookup_slot_t'(MsixSlot);
     end
   end
 
@@ -280,8 +306,10 @@ module bsp_xlat_lookup
   assign take_sweep = !take_respond && sweep_valid_i && !sweep_blocked;
   assign take_fill = !take_respond && !take_sweep && leaf_fill_valid_i && !fill_blocked;
   assign take_replay = !take_respond && !take_sweep && !take_fill && replay_any;
+  // Take a request even without a slot for it. Such a lookup is answered if it hits and retried
+  // if it misses, so misses that wait for walkers never hold up hits of other functions.
   assign take_client = !take_respond && !take_sweep && !take_fill && !take_replay && enable_i
-                    && client_any && free_any;
+                    && client_any;
 
   always_comb begin
     p0_op = '0;
@@ -306,7 +334,8 @@ module bsp_xlat_lookup
       p0_op.fill_write = leaf_fill_i.write;
     end else begin
       p0_op.kind = OP_LOOKUP;
-      p0_op.slot = take_replay ? replay_slot : free_index;
+      p0_op.slot = take_replay ? replay_slot : client_slot;
+      p0_op.no_slot = take_client && !client_slot_any;
       p0_op.pointer = take_replay && slot_probe_q[replay_slot];
     end
     if (take_respond || take_replay) begin
@@ -426,6 +455,7 @@ module bsp_xlat_lookup
     wait_walker = 1'b0;
     start = 1'b0;
     probe = 1'b0;
+    slot_short = 1'b0;
     attach_walker = '0;
     found = 1'b0;
     found_size = LEAF_4K;
@@ -472,6 +502,17 @@ module bsp_xlat_lookup
           attach_walker = free_walker;
         end else begin
           wait_walker = 1'b1;
+        end
+
+        // Retry a miss that has no slot, without starting or joining a walk
+        if (p3_q.no_slot) begin
+          slot_short = 1'b1;
+          respond = 1'b1;
+          rsp.retry = 1'b1;
+          attach = 1'b0;
+          start = 1'b0;
+          wait_walker = 1'b0;
+          probe = 1'b0;
         end
       end
     end else if (p3_q.valid && p3_q.kind == OP_RESPOND) begin
@@ -526,6 +567,58 @@ module bsp_xlat_lookup
 
   assign start_valid_o = start;
 
+  // Share slots in rounds
+  assign grant = take_client && client_slot_any && client_pick != client_t'(XC_MSIX);
+  assign owed_retry = slot_short && p3_q.client != client_t'(XC_MSIX);
+  assign owed_timeout = owed_wait_q == '1;
+
+  always_comb begin
+    owed_next = owed_q;
+    served_next = served_q;
+    later_next = later_q;
+
+    // Clear the debt of a function given a slot
+    if (grant) begin
+      owed_next[client_func] = 1'b0;
+      if (owed_q != '0) served_next[client_func] = 1'b1;
+    end
+
+    // Owe a slot to a function whose miss found none, or to the next round once served
+    if (owed_retry) begin
+      if (served_next[p3_q.func]) later_next[p3_q.func] = 1'b1;
+      else owed_next[p3_q.func] = 1'b1;
+    end
+
+    // Drop functions in teardown, whose requests are discarded
+    owed_next  = owed_next & ~teardown_i;
+    later_next = later_next & ~teardown_i;
+
+    // End a round when every owed function was served, or when owed functions leave a free slot
+    // unclaimed for long, so a function that stops asking cannot hold the slots
+    if (owed_next == '0 || owed_timeout) begin
+      owed_next   = later_next;
+      served_next = '0;
+      later_next  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      served_q <= '0;
+      later_q <= '0;
+      owed_wait_q <= '0;
+    end else begin
+      owed_q <= owed_next;
+      served_q <= served_next;
+      later_q <= later_next;
+      if (owed_q == '0 || grant || !free_any || owed_timeout) owed_wait_q <= '0;
+      else owed_wait_q <= owed_wait_q + 1'b1;
+    end
+  end
+
+  assign slot_done = respond && !p3_q.no_slot;
+
   // Track slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -538,9 +631,9 @@ module bsp_xlat_lookup
       for (int unsigned s = 0; s < NumLookupSlot; s++) begin
         slot_teardown_q[s] <= teardown_i[slot_q[s].func];
       end
-      if (take_client) begin
-        slot_state_q[free_index] <= SL_PIPE;
-        slot_q[free_index] <= '{
+      if (take_client && client_slot_any) begin
+        slot_state_q[client_slot] <= SL_PIPE;
+        slot_q[client_slot] <= '{
             client: client_pick,
             id: req_i[client_pick].id,
             func: req_i[client_pick].func,
@@ -551,13 +644,13 @@ module bsp_xlat_lookup
       end
       if (take_replay) slot_state_q[replay_slot] <= SL_PIPE;
       if (take_respond) slot_state_q[respond_slot] <= SL_RESPONDING;
-      if (respond) slot_state_q[p3_q.slot] <= SL_FREE;
+      if (slot_done) slot_state_q[p3_q.slot] <= SL_FREE;
       if (attach) begin
         slot_state_q[p3_q.slot]  <= SL_ATTACHED;
         slot_walker_q[p3_q.slot] <= attach_walker;
       end
       if (wait_walker || probe) slot_state_q[p3_q.slot] <= SL_WAITING;
-      if (p3_q.valid && p3_q.kind == OP_LOOKUP) slot_probe_q[p3_q.slot] <= probe;
+      if (p3_q.valid && p3_q.kind == OP_LOOKUP && !p3_q.no_slot) slot_probe_q[p3_q.slot] <= probe;
     end
   end
 
@@ -616,8 +709,8 @@ module bsp_xlat_lookup
       accepted_total <= 0;
       answered_total <= 0;
     end else begin
-      accepted_total <= accepted_total + int'(take_client);
-      answered_total <= answered_total + int'(respond);
+      accepted_total <= accepted_total + int'(take_client && client_slot_any);
+      answered_total <= answered_total + int'(slot_done);
     end
   end
   always_comb begin
@@ -625,9 +718,18 @@ module bsp_xlat_lookup
     for (int unsigned s = 0; s < NumLookupSlot; s++) slots_busy += int'(slot_state_q[s] != SL_FREE);
   end
   `BSP_ASSERT(LookupSlotsMatchRequests, slots_busy == accepted_total - answered_total)
-  `BSP_ASSERT(LookupSlotFree, take_client |-> slot_state_q[free_index] == SL_FREE)
+  `BSP_ASSERT(LookupSlotFree,
+              take_client && client_slot_any |-> slot_state_q[client_slot] == SL_FREE)
   `BSP_ASSERT(LookupSlotInPipe,
-              p3_q.valid && p3_q.kind == OP_LOOKUP |-> slot_state_q[p3_q.slot] == SL_PIPE)
+              p3_q.valid && p3_q.kind == OP_LOOKUP && !p3_q.no_slot
+              |-> slot_state_q[p3_q.slot] == SL_PIPE)
+  `BSP_ASSERT(LookupNoSlotNoPark, p3_q.valid && p3_q.no_slot |-> !(attach || wait_walker || probe))
+  `BSP_ASSERT(LookupNoSlotNoStart, p3_q.valid && p3_q.no_slot |-> !start)
+  `BSP_ASSERT(LookupMsixSlotKept,
+              take_client && client_slot_any && client_pick != client_t'(XC_MSIX)
+              |-> client_slot != lookup_slot_t'(MsixSlot))
+  `BSP_ASSERT(LookupRoundGrant, grant && owed_q != '0 |-> owed_q[client_func])
+  `BSP_ASSERT(LookupOwedApart, (owed_q & later_q) == '0)
   `BSP_ASSERT(LookupSlotResponding,
               p3_q.valid && p3_q.kind == OP_RESPOND |-> slot_state_q[p3_q.slot] == SL_RESPONDING)
   `BSP_ASSERT(LookupRespondDone,

@@ -142,6 +142,7 @@ module tb_xlat;
   bit check_model = 1'b1;
   int responses = 0;
   int retries = 0;
+  int slot_retries = 0;
   int fault_responses = 0;
   int fault_events = 0;
 
@@ -329,6 +330,11 @@ module tb_xlat;
       watched[c].delete();
     end
   endfunction
+
+  // Count misses retried for lack of a slot
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lookup.slot_short) slot_retries++;
+  end
 
   // Count fault events against faulting responses
   always @(posedge clk) begin
@@ -794,7 +800,9 @@ module tb_xlat;
     walks = walk_count;
     asked = responses;
     random_traffic(3000);
-    if (retries != 0) fail($sformatf("%0d retries without invalidation", retries));
+    if (retries != slot_retries) begin
+      fail($sformatf("%0d retries without invalidation", retries - slot_retries));
+    end
     if (walk_count - walks >= responses - asked) fail("caches saved no walks");
     $display("  %0d lookups, %0d walk reads", responses - asked, walk_count - walks);
   endtask
@@ -857,6 +865,62 @@ module tb_xlat;
     end
     return total;
   endfunction
+
+  // Cached lookups and slot rounds while misses of another function hold every slot
+  localparam logic [63:0] RegionBusy = 64'h0000_0003_4000_0000;
+
+  function automatic int slots_held();
+    int held = 0;
+    for (int s = 0; s < 32; s++) held += int'(dut.u_lookup.slot_state_q[s] != 0);
+    return held;
+  endfunction
+
+  task automatic test_hit_beside_misses();
+    xlat_rsp_t got;
+    int start, waited;
+    set_root(6, new_table());
+    set_root(7, new_table());
+    for (int g = 0; g < 96; g++) map(6, RegionBusy + (64'(8 * g) << 12), 0, leaf_ppn(6, g), 1, 1);
+    for (int g = 0; g < 2; g++) map(7, RegionBusy + (64'(8 * g) << 12), 0, leaf_ppn(7, g), 1, 1);
+    lookup(0, 2, Region4K, 0, got);
+
+    // Fill the slots with slow misses of function 6
+    walk_latency_min = 4000;
+    walk_latency_max = 4000;
+    for (int g = 0; g < 48; g++) void'(send(1, 6, RegionBusy + (64'(8 * g) << 12), 0));
+    repeat (300) @(negedge clk);
+    $display("  %0d slots held by misses of function 6", slots_held());
+    if (slots_held() < 31) fail($sformatf("misses hold only %0d slots", slots_held()));
+
+    // Look up a cached leaf of function 2
+    start = cycle;
+    lookup(0, 2, Region4K, 0, got);
+    waited = cycle - start;
+    $display("  cached lookup answered after %0d cycles", waited);
+    if (waited > 40) fail($sformatf("cached lookup waited %0d cycles", waited));
+    wait_idle();
+    $display("  every miss of function 6 answered by cycle %0d", cycle);
+
+    // Drop the retried misses of function 6, which leaves it owed a slot it never takes
+    walk_latency_min = 1000;
+    walk_latency_max = 1000;
+    auto_retry = 1'b0;
+    for (int g = 48; g < 96; g++) void'(send(1, 6, RegionBusy + (64'(8 * g) << 12), 0));
+    repeat (300) @(negedge clk);
+    auto_retry = 1'b1;
+
+    // Miss twice on function 7, the second time after it was given a slot in the round
+    for (int g = 0; g < 2; g++) begin
+      start = cycle;
+      lookup(0, 7, RegionBusy + (64'(8 * g) << 12), 0, got);
+      $display("  miss %0d of function 7 answered after %0d cycles", g, cycle - start);
+      if (got.retry || got.fault != XF_NONE) fail("miss of function 7 not translated");
+    end
+    walk_latency_min = 2;
+    walk_latency_max = 40;
+    wait_idle();
+    forget_answers();
+  endtask
 
   task automatic test_caps();
     logic [63:0] word;
@@ -1389,6 +1453,10 @@ module tb_xlat;
     test_pointer_sets();
     finish_test("pointer_sets");
 
+    $display("xlat: cached lookup beside misses");
+    test_hit_beside_misses();
+    finish_test("hit_beside_misses");
+
     $display("xlat: occupancy caps");
     test_caps();
     finish_test("caps");
@@ -1436,7 +1504,8 @@ module tb_xlat;
       $display("PASS fault_events");
       passed++;
     end
-    $display("xlat: %0d responses, %0d retries, %0d faults", responses, retries, fault_responses);
+    $display("xlat: %0d responses, %0d retries (%0d for lack of a slot), %0d faults", responses,
+             retries, slot_retries, fault_responses);
     $display("xlat: hits %0d in 4 KiB, %0d in large; %0d merged, %0d waited, %0d replayed",
              hits_leaf, hits_large, merges, waits, replays);
     $display("xlat: %0d walks started below the top, %0d leaf fills", upper_starts, leaf_fills);
