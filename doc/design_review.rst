@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each row is a fault found in the plan by working a concrete case through it, with the fix now in the specification and the test or run that covers it. Rows R1 to R15 come from the review of the first plan, rows S1 to S5 from the review of the revised plan, and rows T1 to T7 from a read of the landed RTL and tests. The status column is updated as the covering tests land.
+Each row is a fault found in the plan by working a concrete case through it, with the fix now in the specification and the test or run that covers it. Rows R1 to R15 come from the review of the first plan, rows S1 to S5 from the review of the revised plan, rows T1 to T7 from a read of the landed RTL and tests, and rows U1 to U15 from a second such read that also covered the checks. The status column is updated as the covering tests land.
 
 .. list-table::
    :header-rows: 1
@@ -175,4 +175,94 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - low
      - bsp_sched_ctx, bsp_msix and bsp_queue_state are split at pipeline and table boundaries, bsp_rr_arb is the one arbiter and bsp_ram_pkg holds the macro choice. bsp_cpl_drain is split into shaping, AXI moves, write retirement and the purge.
      - Full top-level list, unchanged results
+     - passes
+   * - U1
+     - A function whose next read needed more lines than its MIN and the empty shared pool could give held the read DRR pick, so no function's data read was picked again.
+     - high
+     - A read beyond what the function's guarantee and the whole shared pool can ever give counts as blocked by the function's own limits, so the function waits without holding the pick.
+     - ``test_quota_unreachable_read``, ``test_quota_min_lowered_overcommit``, sched unit ``quota_unreachable``
+     - passes
+   * - U2
+     - With MIN above MAX a function held more than its MAX of tags and lines.
+     - medium
+     - The guarantee is the smaller of MIN and MAX. The sums behind QUOTA_OVERCOMMIT keep the written MIN.
+     - ``test_quota_min_above_max``, sched unit ``quota_min_above_max``
+     - passes
+   * - U3
+     - A device offset at or above 2^48 was cut to 48 bits, so later requests of the descriptor wrote and read inside the aperture at wrapped offsets.
+     - high
+     - Offsets carry a 49th bit that marks an offset at or above 2^48, so such a request fails the aperture check and logs bits [47:0] of its true offset.
+     - ``test_aperture_high_offset``, cpl unit ``cpl_aperture_past_width``
+     - passes
+   * - U4
+     - A CQ write accepted just before a bus-master clear or an FLR was refused or dropped, because it was judged against the function state when it was applied.
+     - high
+     - Requests are judged at acceptance, and the teardown waits until the requests accepted before it have been applied.
+     - ``test_doorbell_before_bme_clear``
+     - passes
+   * - U5
+     - A failed descriptor, and one that a halt discards, kept issuing requests to the end of the copy.
+     - high
+     - The request ends and queue halts that bsp_queue already receives also reach the scheduler contexts, which stop the descriptor. A discarded descriptor stops at the halt, after the failed descriptor's record.
+     - ``test_failed_descriptor_stops``, ``test_failed_descriptor_stops_discarded``, sched unit ``fail_stop`` and ``halt_stop``
+     - the first passes; the second fails and is a known issue
+   * - U6
+     - At full size m_axi_rready_o stayed low while RQ took no headers, because a request with all its beats could not leave the read stage.
+     - high
+     - A read starts only while the emit FIFO can take every request between read start and emit.
+     - ``test_axi_rready_rq_stall``
+     - passes, low for at most 1 cycle
+   * - U7
+     - FLR done grew with the number of descriptors held by all functions in teardown (1,608 cycles after a PF FLR).
+     - high
+     - A torn-down function's slots are freed as a group once none is retiring or in flight.
+     - ``test_flr_pf_many_held``, ``test_flr_all_vfs_held``
+     - passes (265 and at most 208 cycles)
+   * - U8
+     - Every level 0 table pointer was placed in an even set of the 4 KiB cache, beside the leaf of its region's first page.
+     - medium
+     - Pointers are placed by a hash of their region number.
+     - xlat unit ``pointer_sets``, ``test_throughput_4k_leaves``
+     - passes. The top-level case did not reproduce the reported 65% on the earlier RTL either
+   * - U9
+     - A cached lookup waited for a lookup slot behind other functions' misses, so a 256-byte copy took over 8,500 cycles while 63 functions walked.
+     - high
+     - None landed. Answering a miss that finds no slot with a retry starved one requester in the xlat unit testbench.
+     - ``test_small_copy_walks_elsewhere``
+     - fails, known issue
+   * - U10
+     - A valid level 0 entry with bit 3 clear faulted, so tables written as specified faulted every copy.
+     - high
+     - Every valid level 0 entry is a 4 KiB leaf for the fault checks, the descend test and the group fill.
+     - ``test_xlat_level0_no_leaf_bit``, xlat unit
+     - passes
+   * - U11
+     - The fault of a refused CQ write or a dropped doorbell reached the status and the log after the next CQ request.
+     - medium
+     - The fault unit holds a register access while a fault of an earlier register write is on its way.
+     - ``test_fault_order_next_request``
+     - passes
+   * - U12
+     - MG_INV_ADDR bits [11:0] read back as written, a VF's refused BAR 2 read completed as the PF, CRS was recorded as CA, and FK_MMIO outside the queue registers named a queue.
+     - low
+     - Each field is corrected as the specification states it.
+     - ``test_inv_addr_low_bits``, ``test_vf_bar2_refused_func``, ``test_cpl_crs_status``, ``test_mmio_fault_queue_field``
+     - passes
+   * - U13
+     - The assertion SlotBusyCount fired after a reset held for one clock edge.
+     - low
+     - The assertion compares with a delayed copy of the working set that is reset with the count.
+     - ``test_reset_one_edge``
+     - passes
+   * - U14
+     - The reset release was never timed: the constraints gave rst_ni a false path to every flop.
+     - medium
+     - The release passes through a synchronizer inside the block, and only the synchronizer's clear pins keep the false path.
+     - ``make pnr``
+     - bsp_regs alone, at the reduced size and with its rst_ni timed from the port delays, reached global routing with positive setup and hold slack. The top level has not been placed
+   * - U15
+     - The macro-tile configuration that is taped out was never linted, elaborated or simulated.
+     - medium
+     - make lint and make elab check it, and make test runs a short list on a testbench built on it.
+     - ``make lint``, ``make elab``, ``make test`` (macros suite)
      - passes
