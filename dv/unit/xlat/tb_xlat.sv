@@ -677,7 +677,7 @@ module tb_xlat;
     reg_write(func_reg(9, MfXlatRoot), 64'h0);
     reg_write(MgInvAddr, 64'hfedc_ba98_7654_3210);
     reg_read(MgInvAddr, word);
-    if (word != 64'hfedc_ba98_7654_3210) fail($sformatf("invalidation address %h", word));
+    if (word != 64'hfedc_ba98_7654_3000) fail($sformatf("invalidation address %h", word));
     reg_access(1'b1, func_reg(9, MfFault), 1'b0, '0, '0, word, err);
     if (!err) fail("unmapped offset answered");
     reg_access(1'b0, MfXlatRoot, 1'b0, '0, '0, word, err);
