@@ -41,11 +41,12 @@ that cover them are in `doc/design_review.rst`. Software sees the block through 
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full-size and reduced-size builds |
-| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make test` | Unit testbenches and the top-level testbench against the reference model |
+| `make lint` | Verilator `-Wall` and slang on the full-size build, on flops and on macro tiles, and on the reduced-size build |
+| `make elab` | Yosys elaboration, on flops and on macro tiles: no latch, loop, undriven or multiply driven net |
+| `make test` | Unit testbenches, the top-level testbench against the reference model, and a short list on a testbench built on the macro tiles |
 | `make model` | Murphi models of the tag lifecycle and the invalidation pipeline (needs `rumur`) |
 | `make synth` | ASAP7 synthesis and timing at the slow corner |
+| `make pnr` | Each unit at the reduced size through the OpenROAD flow, then routing, DRC and slack checks (`PNR_UNITS` for some units) |
 | `make synth-stat` | Cells and flop bits per unit from a generic Yosys pass |
 | `make coverage` | Line, branch and cover point coverage of the top-level tests against 90% |
 | `make formal` | SymbiYosys proofs at the reduced sizes (`FORMAL_CI=1` for the CI set) |
@@ -63,22 +64,28 @@ misses its target is also in the known-issues list below.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.1% | `test_throughput_both_directions` |
-| D2H rate, same run | at least 90% | 93.9% | `test_throughput_both_directions` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 93.8% D2H | `test_throughput_weight_one` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 50.3% H2D, 47.0% D2H (misses) | `test_throughput_translation_misses` |
-| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.5% | `test_throughput_misaligned` |
+| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
+| D2H rate, same run | at least 90% | 94.4% | `test_throughput_both_directions` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.5% D2H | `test_throughput_weight_one` |
+| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.5% D2H | `test_throughput_4k_leaves` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 62.6% H2D, 66.3% D2H (misses) | `test_throughput_translation_misses` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 56.0% H2D, 58.5% D2H (misses) | `test_throughput_translation_misses_spread` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
-| Write share, same, D2H only | within 5% | 2.10% worst deviation | `test_fairness_writes` |
-| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.10%, writes 1.53% | `test_fairness_mixed` |
-| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.39%, writes 1.25% | `test_fairness_sliding_windows` |
-| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,491 and 1,399 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| Write share, same, D2H only | within 5% | 1.64% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.86% | `test_fairness_mixed` |
+| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.37%, writes 1.32% | `test_fairness_sliding_windows` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,474 and 1,404 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 2,919 to 4,273 cycles (misses) | `test_small_copy_walks_elsewhere` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
-| FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 53 cycles | `test_flr_behind_other_drain` |
-| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.8% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
-| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.5%, writes 98.6% | `test_flr_share` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.4% to 99.9% | `test_fault_storm_share` |
+| FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 18 cycles | `test_flr_behind_other_drain` |
+| FLR done after a PF FLR with all 64 functions holding descriptors | within 600 cycles | 265 cycles | `test_flr_pf_many_held` |
+| FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 208 cycles | `test_flr_all_vfs_held` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.6% (reads) and 100.0% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.1% | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 100.0% | `test_fault_storm_share` |
+| m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 1 cycle | `test_axi_rready_rq_stall` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
@@ -100,17 +107,18 @@ memory bytes, records, interrupts, faults and FLR done. bsp_cpl, bsp_sched and b
 
 | Check | Command | In CI | Result |
 | --- | --- | --- | --- |
-| Lint, full and reduced size | `make lint` | yes | clean |
-| Elaboration | `make elab` | yes | clean |
+| Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
+| Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
 | Unit and top-level tests | `make test` | yes | 131 passed, and the 1 listed known issue fails |
 | Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.9% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all pass (depths in formal/sby/README.rst) |
+| SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all passed on the previous tree (depths in formal/sby/README.rst), not run on this one |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
 | Mixed random traffic, 100 more seeds | `make random` | no | see below |
 | Synthesis | `make synth` | no | see above |
+| Place and route by unit at the reduced size | `make pnr` | no | not passed, see the known issues |
 
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
@@ -122,9 +130,8 @@ the build folder for the next run's order.
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
-backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). The last run, on the
-binary of the CI build of this tree, covered seeds 101 to 120, 138, 140, 152 and 158, and all 24 passed. Seeds
-121 to 137, 139, 141 to 151, 153 to 157 and 159 to 200 were not run on it.
+backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). None of them has been run on this tree, only the four CI
+seeds. The last run, on the previous tree, covered seeds 101 to 120, 138, 140, 152 and 158, and all 24 passed.
 Earlier runs on earlier trees found these failures, each followed to its cause:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
@@ -145,7 +152,7 @@ to `scripts/mutants.py run` to write each outcome into the table's result column
 | Rows | Units | Result |
 | --- | --- | --- |
 | 7, 16, 19, 21, 24, 26 to 31, 33 | bsp_cpl, bsp_sched, bsp_xlat | all 12 killed by the unit testbenches, in CI |
-| 4, 6, 25, 32, 34, 36, 37 | bsp_func, bsp_wr, bsp_msix, bsp_queue | killed by their named tests, run by hand |
+| 4, 6, 25, 32, 34, 36, 37 | bsp_func, bsp_wr, bsp_msix, bsp_queue | killed by their named tests on the previous tree, run by hand, not run since |
 | 35 | bsp_queue_handoff | waived as equivalent (the reason is in the table) |
 | 1, 2, 3, 8, 12, 13, 15, 17, 18, 23 | bsp_regs, bsp_queue, bsp_msix, bsp_func | killed on an earlier tree, not run since |
 
@@ -157,33 +164,58 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 50.3% H2D and 47.0% D2H
-  (`test_throughput_translation_misses`). The table walks set the rate. In the measured window of 65,536 cycles the
-  seven walkers open to copies made 738 table reads, about all they can at the host model's latency, and 996 pages
-  were moved, where 90% in both directions needs about 1,840. A level 0 read places the needed leaf and the next
-  three, the best of the fills tried at 1,024 entries. The 520 level 0 reads are still twice the one per four pages
-  that a sequential copy needs. How many come from groups replaced before their copy reaches them, and how many from
-  a lookup starting a second read of a group already being read (a lookup joins a walk only for its own page), has not
-  been measured. A cache of 2,048 entries, beyond the specified size, reached 90.1% and 93.4%.
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 62.6% H2D and 66.3% D2H
+  (`test_throughput_translation_misses`), and 56.0% H2D and 58.5% D2H when each function's two streams
+  walk consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). The
+  table walks set the rate. In each measured window of 65,536 cycles the seven walkers open to copies made about 740
+  table reads, about all they can at the host model's latency, and 1,320 pages were moved, where 90% in both
+  directions needs about 1,840. A level 0 read places the needed leaf and the next three, the best of the fills tried
+  at 1,024 entries. The 562 level 0 reads are still well above the one per four pages (about 330) that a sequential copy needs. How
+  many come from groups replaced before their copy reaches them, and how many from a lookup starting a second read of
+  a group already being read (a lookup joins a walk only for its own page), has not been measured. A cache of 2,048
+  entries, beyond the specified size, reached 90.1% and 93.4% on an earlier tree.
+- When the walkers are saturated by misses of every function, one function can wait long for its share. In
+  `test_throughput_translation_misses_spread` two queues got no record for 100,000 cycles after their doorbells, and
+  one function moved no H2D byte in the measured window of 65,536 cycles. Lookup places are shared by function in
+  turn once they run short, but nothing bounds how long one function's page waits for a walker.
+- While 63 functions walk to new 2 MiB leaves, a 256-byte copy on the 64th with its translations cached takes
+  2,919 to 4,273 cycles from its doorbell to its record against 3,000 (`test_small_copy_walks_elsewhere`). Lookups
+  that hit no longer wait for a lookup slot, but bsp_queue takes one of its 32 descriptor fetch entries before a
+  fetch's lookup and keeps it while the lookup waits for a walk. When the fetches of more than 32 functions miss at
+  once, a function whose ring translations are cached waits for an entry, and its fetch goes out thousands of cycles
+  after its doorbell.
+- A descriptor behind a failed one in the same queue stops issuing only when the queue halts, after the failed
+  descriptor's record, so it can still issue requests after the failure is known
+  (`test_failed_descriptor_stops_discarded`, one read 20 cycles after the UR against the test's 16). The scheduler
+  contexts do not know the ring order of the descriptors they hold. Requests that the scheduler has already queued
+  for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
+- A D2H request split at a device 4 KiB boundary takes the read data of its first burst only after the address of its
+  second burst is accepted, so a subordinate that accepts no read address while it returns read data stops the D2H
+  path.
+- A completion with a reserved status (011, 101, 110 or 111) is taken as CA, where the specification says that any
+  other completion is unexpected.
 - One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
 - When a torn-down function's translation request is not answered, its scheduler context stays unusable until the
   answer comes, so the function's first request after it is set up again can wait behind other functions' walks.
-  Requests of all functions for one direction share a FIFO in front of the lookup, so one function's request that
-  waits for a lookup slot delays the others.
 - In bsp_cpl, a torn-down function's job whose first burst has gone out keeps its lines in the W queue behind other
   functions' W beats, so a stalled subordinate can hold them, although the specification says that other functions'
   data never holds a torn-down function's lines.
 - Two cover points are not reached by any test (dv/coverage_known_misses.txt).
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
-  from its event port into the message slots. The AXI AR and AW valid outputs now depend on a lookup of the
-  function's teardown bit, and that path has not been timed.
-- `.ci/run` took 39 minutes on the shared 8-core machine against the requirements' aim of ten: the coverage-instrumented
-  testbench build took 1,075 s and the top-level tests 596 s on one worker per core, with the CI proofs and the
-  planted faults of three units after them. The tests cannot finish sooner than the longest one
-  (`test_fairness_sliding_windows`, 445 s in that run).
+  from its event port into the message slots. The AXI AR and AW valid outputs depend on a lookup of the function's
+  teardown bit, and that path has not been timed. Nothing changed in this tree has been synthesized.
+- `make pnr` has not passed. Its only run, of bsp_regs at the reduced size on a loaded machine, reached global routing
+  with 15,710 cells and +343 ps of setup and +0.16 ps of hold slack over both corners, and was stopped
+  after 52 minutes of detailed routing with 223 violations left in its second pass. The other seven units have not been
+  run, so placement, clock tree, routing, hold and the fast corner are unchecked for them and for the top level. The
+  synchronized reset of the top level is timed for recovery and removal only after placement, so it is unchecked too.
+  The release checks on the synthesized netlist (one top-level test, and a start from X in Icarus that must leave
+  reset with every control output known) have no target yet.
+- `.ci/run` took {CI_MIN} minutes on the 8-core machine against the requirements' aim of ten. The tests cannot finish
+  sooner than the longest one (`test_fairness_sliding_windows`).
 - A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
   the link rate (36.8% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
