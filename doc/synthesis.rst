@@ -485,7 +485,14 @@ Timing exceptions
 
 The constraints carry one exception, the false path from ``rst_ni``. Its reason is given under Constraints. No path is relaxed, and the clock is the specified 2,083 ps.
 
+Place and route
+---------------
+
+The full-size block is far past 40,000 cells, so ``make pnr`` lays it out unit by unit at the reduced size (``BSP_SMALL``), each unit as the top, from ``syn/config.mk`` and ``syn/constraints.sdc``. It runs the flow to its ``finish`` step in ``build/pnr/<unit>`` and then ``scripts/pnr_check.py``, which fails a unit whose flow stopped, whose detailed routing left DRC violations, or whose worst setup or hold slack over the WC and BC corners is negative. ``PNR_UNITS`` selects units and ``PNR_CORES`` the cores given to the flow.
+
+Only bsp_regs has been run, on a machine loaded with other builds. It reached global routing with 15,710 cells, +343 ps of setup slack and +0.16 ps of hold slack over both corners, with its ``rst_ni`` timed from the port delays. Detailed routing was stopped after 52 minutes with 223 violations left in its second pass, so the unit has no result from the check.
+
 Not run
 -------
 
-The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched and bsp_cpl as whole units after their current restructuring, a full-size ``make synth-stat`` after the restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing). Hold slack is not meaningful before the clock tree is built. The per-unit table of ``make synth-stat`` predates the restructuring.
+The following were not run: a full-size netlist and its timing, bsp_queue, bsp_sched and bsp_cpl as whole units after their current restructuring, a full-size ``make synth-stat`` after the restructuring, timing at the fast corner, and every step after synthesis (floorplan, placement, clock tree, routing) for every unit but bsp_regs, which is described above. Hold slack is not meaningful before the clock tree is built. The per-unit table of ``make synth-stat`` predates the restructuring.
