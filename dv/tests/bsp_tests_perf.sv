@@ -266,16 +266,53 @@
     end
   endfunction
 
-  // Sequential 4 KiB blocks on 4 KiB leaves, each block on a page no copy touched before
-  task automatic test_throughput_translation_misses();
-    int funcs = 64;
-    int log2 = 6;
-    int posted = (1 << log2) - 2;
+  // Ring every queue, wait for the first blocks, then measure one window of translation misses
+  task automatic run_miss_window(input int funcs, input int posted, input string name,
+                                 input string label);
     int first_bin;
     int walks[4] = '{0, 0, 0, 0};
     int level[addr_t];
     longint unsigned moved;
     longint unsigned doorbells_at;
+    fork
+      count_payload();
+    join_none
+    for (int f = 0; f < funcs; f++) begin
+      ring_doorbell(f, 0);
+      ring_doorbell(f, 1);
+    end
+    doorbells_at = cycle;
+
+    wait_first_records(funcs, 2, 1, 100_000);
+    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
+                      cycle - doorbells_at));
+    measure_rates(cycle, name, first_bin);
+    note_spread(first_bin, funcs, label);
+
+    // Count table reads in the window by level, against the pages it moved
+    table_levels(funcs, level);
+    for (int i = 0; i < bsp_tb_top.u_host.read_log.size(); i++) begin
+      longint unsigned seen_at = bsp_tb_top.u_host.read_log[i].cycle;
+      if (bsp_tb_top.u_host.read_log[i].tag < int'(NumWalkTag) &&
+          seen_at >= longint'(first_bin) * PerfBin &&
+          seen_at < longint'(first_bin + PerfWindowBins) * PerfBin) begin
+        addr_t table_base = bsp_tb_top.u_host.read_log[i].start & ~addr_t'(4095);
+        walks[level.exists(table_base) ? level[table_base] : 3]++;
+      end
+    end
+    moved = payload_in(0, first_bin, PerfWindowBins) + payload_in(1, first_bin, PerfWindowBins);
+    tb_note($sformatf("table reads in the window: %0d level 2, %0d level 1, %0d level 0, %0d other",
+                      walks[2], walks[1], walks[0], walks[3]));
+    tb_note($sformatf("pages moved in the window: %0d", moved / 4096));
+    expect_backlog(funcs, 2, posted + 1);
+    expect_clean_run();
+  endtask
+
+  // Sequential 4 KiB blocks on 4 KiB leaves, each block on a page no copy touched before
+  task automatic test_throughput_translation_misses();
+    int funcs = 64;
+    int log2 = 6;
+    int posted = (1 << log2) - 2;
     set_budget(1_500_000);
     init_dut();
     model_off();
@@ -301,38 +338,7 @@
         post_load(f, 1, DIR_D2H, data_base(f) + DataSpan / 2 + page, 64'h1_0000 + block, 4096);
       end
     tb_note($sformatf("%0d new pages queued against a 1024-entry leaf cache", funcs * 2 * posted));
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
-
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
-    measure_rates(cycle, "xlat_miss", first_bin);
-    note_spread(first_bin, funcs, "translation misses");
-
-    // Count table reads in the window by level, against the pages it moved
-    table_levels(funcs, level);
-    for (int i = 0; i < bsp_tb_top.u_host.read_log.size(); i++) begin
-      longint unsigned seen_at = bsp_tb_top.u_host.read_log[i].cycle;
-      if (bsp_tb_top.u_host.read_log[i].tag < int'(NumWalkTag) &&
-          seen_at >= longint'(first_bin) * PerfBin &&
-          seen_at < longint'(first_bin + PerfWindowBins) * PerfBin) begin
-        addr_t table_base = bsp_tb_top.u_host.read_log[i].start & ~addr_t'(4095);
-        walks[level.exists(table_base) ? level[table_base] : 3]++;
-      end
-    end
-    moved = payload_in(0, first_bin, PerfWindowBins) + payload_in(1, first_bin, PerfWindowBins);
-    tb_note($sformatf("table reads in the window: %0d level 2, %0d level 1, %0d level 0, %0d other",
-                      walks[2], walks[1], walks[0], walks[3]));
-    tb_note($sformatf("pages moved in the window: %0d", moved / 4096));
-    expect_backlog(funcs, 2, posted + 1);
-    expect_clean_run();
+    run_miss_window(funcs, posted, "xlat_miss", "translation misses");
   endtask
 
   // Bytes charged to a function's share in one bin. Reads count data only, because fetches and

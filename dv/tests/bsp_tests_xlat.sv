@@ -306,11 +306,6 @@
     int funcs = 64;
     int log2 = 6;
     int posted = (1 << log2) - 2;
-    int first_bin;
-    int walks[4] = '{0, 0, 0, 0};
-    int level[addr_t];
-    longint unsigned moved;
-    longint unsigned doorbells_at;
     addr_t stream[2];
     set_budget(1_500_000);
     init_dut();
@@ -347,38 +342,7 @@
     end
     tb_note($sformatf("%0d new pages queued in %0d gigabyte regions", funcs * 2 * posted,
                       funcs * 2));
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
-
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
-    measure_rates(cycle, "xlat_miss_spread", first_bin);
-    note_spread(first_bin, funcs, "spread translation misses");
-
-    // Count table reads in the window by level, against the pages it moved
-    table_levels(funcs, level);
-    for (int i = 0; i < bsp_tb_top.u_host.read_log.size(); i++) begin
-      longint unsigned seen_at = bsp_tb_top.u_host.read_log[i].cycle;
-      if (bsp_tb_top.u_host.read_log[i].tag < int'(NumWalkTag) &&
-          seen_at >= longint'(first_bin) * PerfBin &&
-          seen_at < longint'(first_bin + PerfWindowBins) * PerfBin) begin
-        addr_t table_base = bsp_tb_top.u_host.read_log[i].start & ~addr_t'(4095);
-        walks[level.exists(table_base) ? level[table_base] : 3]++;
-      end
-    end
-    moved = payload_in(0, first_bin, PerfWindowBins) + payload_in(1, first_bin, PerfWindowBins);
-    tb_note($sformatf("table reads in the window: %0d level 2, %0d level 1, %0d level 0, %0d other",
-                      walks[2], walks[1], walks[0], walks[3]));
-    tb_note($sformatf("pages moved in the window: %0d", moved / 4096));
-    expect_backlog(funcs, 2, posted + 1);
-    expect_clean_run();
+    run_miss_window(funcs, posted, "xlat_miss_spread", "spread translation misses");
   endtask
 
   `BSP_TEST("test_xlat_level0_no_leaf_bit", test_xlat_level0_no_leaf_bit)
