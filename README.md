@@ -123,8 +123,8 @@ memory bytes, records, interrupts, faults and FLR done. bsp_cpl, bsp_sched and b
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches, the macro-tile testbench and the CI
-proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 18 minutes, within the
-requirements' half hour: the testbench build took 390 s and the top-level tests 316 s. Each PASS or FAIL line gives
+proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 20 minutes, within the
+requirements' half hour: the testbench build took 422 s and the top-level tests 340 s. Each PASS or FAIL line gives
 the test's wall time, and the run keeps the times in the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
