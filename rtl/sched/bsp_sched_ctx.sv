@@ -67,18 +67,23 @@ module bsp_sched_ctx
 
   // Context state
   func_mask_t active_q, staged_q, sel_q, len_valid_q, leaf_valid_q, leaf_epoch_q;
-  func_mask_t pending_q, stale_q, fault_q, busy_q;
+  func_mask_t pending_q, fault_q, busy_q;
   logic [NumFunc-1:0][CtxOffsetW-1:0] offset_q;
   logic [NumFunc-1:0][ReqCountW-1:0] count_q;
   logic [NumFunc-1:0][ReqLenW-1:0] len_q;
   logic [NumFunc-1:0][ReqLinesW-1:0] lines_q;
 
+  // Lookup generation of each context, and answers still owed to a dropped request
+  func_mask_t gen_q, owed_now;
+  logic [NumFunc-1:0][1:0] owed_q;
+
   // Descriptors held in each half and whether they must stop
-  slot_t [NumFunc-1:0][1:0] half_slot_q;
   queue_t [NumFunc-1:0][1:0] half_qnum_q;
   logic [NumFunc-1:0][1:0] half_stop_q;
   logic fail_valid_q;
-  slot_t fail_slot_q;
+  qid_t fail_qid, work_qid;
+  logic [NumQueue-1:0] failed_q;
+  logic [NumFunc-1:0][1:0] fail_hit;
   func_mask_t stop;
 
   // Launch
@@ -104,7 +109,7 @@ module bsp_sched_ctx
 
   // Translation answer
   func_t rsp_func;
-  logic rsp_hit;
+  logic rsp_gen, rsp_owed, rsp_hit;
 
   // Passes in flight and their writeback
   logic [CtxNumStage-1:0] stage_valid;
@@ -130,6 +135,7 @@ module bsp_sched_ctx
   // Work arrives already sorted by direction
   func_t work_func;
   assign work_func = work_i.func;
+  assign work_qid  = qid(work_i.func, work_i.qnum);
   /* verilator lint_off UNUSEDSIGNAL */
   dir_e work_dir;
   assign work_dir = work_i.dir;
@@ -152,7 +158,7 @@ module bsp_sched_ctx
       fault_cand[f] = active_q[f] && fault_q[f] && !busy_q[f];
       discard_cand[f] = (teardown_i[f] || stop[f]) && active_q[f] && !busy_q[f] && !fault_q[f];
       prep_cand[f] = active_q[f] && !teardown_i[f] && !stop[f] && !busy_q[f] && !pending_q[f]
-                     && !fault_q[f] && (!len_valid_q[f] || !leaf_ok[f]);
+                     && !owed_now[f] && !fault_q[f] && (!len_valid_q[f] || !leaf_ok[f]);
     end
     other_cand = (fault_cand & {NumFunc{fault_ok && end_ok}})
                  | (discard_cand & {NumFunc{end_ok}})
@@ -214,11 +220,16 @@ module bsp_sched_ctx
       }))
   );
 
-  // Hold the leaf of each context
+  // Hold the leaf of each context, and drop answers owed to requests given up
   assign rsp_func = func_t'(xlat_rsp_i.id);
-  assign rsp_hit = xlat_rsp_valid_i && pending_q[rsp_func];
-  assign leaf_wr = rsp_hit && !stale_q[rsp_func] && !xlat_rsp_i.retry
-                   && (xlat_rsp_i.fault == XF_NONE);
+  assign rsp_gen = xlat_rsp_i.id[FuncW+1];
+  assign rsp_owed = owed_q[rsp_func][rsp_gen];
+  assign rsp_hit = xlat_rsp_valid_i && !rsp_owed;
+  assign leaf_wr = rsp_hit && !xlat_rsp_i.retry && (xlat_rsp_i.fault == XF_NONE);
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) owed_now[f] = owed_q[f][gen_q[f]];
+  end
 
   bsp_ram_1r1w #(
       .Width($bits(xlat_leaf_t)),
@@ -253,6 +264,7 @@ module bsp_sched_ctx
       .leaf_i          (leaf_rdata),
       .leaf_ok_i       (leaf_ok),
       .pending_i       (pending_q),
+      .gen_i           (gen_q),
       .stage_valid_o   (stage_valid),
       .stage_op_o      (stage_op),
       .stage_func_o    (stage_func),
@@ -280,13 +292,16 @@ module bsp_sched_ctx
   );
 
   // Decode the events of each context
-  func_mask_t arrive, at_wb, rsp_here;
+  func_mask_t arrive, at_wb, rsp_here, owed_here, give_up;
 
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
       arrive[f] = work_valid_i && (work_func == func_t'(f));
       at_wb[f] = wb_valid && (wb_func == func_t'(f));
       rsp_here[f] = rsp_hit && (rsp_func == func_t'(f));
+      owed_here[f] = xlat_rsp_valid_i && rsp_owed && (rsp_func == func_t'(f));
+      give_up[f] = pending_q[f] && !rsp_here[f]
+                   && (teardown_i[f] || scrub_i[f] || (at_wb[f] && wb_finish));
     end
   end
 
@@ -300,7 +315,8 @@ module bsp_sched_ctx
       leaf_valid_q <= '0;
       leaf_epoch_q <= '0;
       pending_q <= '0;
-      stale_q <= '0;
+      gen_q <= '0;
+      owed_q <= '0;
       fault_q <= '0;
       busy_q <= '0;
       offset_q <= '0;
@@ -322,8 +338,7 @@ module bsp_sched_ctx
         // Take the translation answer
         if (rsp_here[f]) begin
           pending_q[f] <= 1'b0;
-          stale_q[f]   <= 1'b0;
-          if (!stale_q[f] && !xlat_rsp_i.retry) begin
+          if (!xlat_rsp_i.retry) begin
             if (xlat_rsp_i.fault != XF_NONE || xlat_rsp_i.leaf.func != func_t'(f)
                 || !(D2h ? xlat_rsp_i.leaf.write : xlat_rsp_i.leaf.read)) begin
               fault_q[f] <= 1'b1;
@@ -370,14 +385,18 @@ module bsp_sched_ctx
           len_valid_q[f] <= 1'b0;
           leaf_valid_q[f] <= 1'b0;
           fault_q[f] <= 1'b0;
-          if (pending_q[f] && !rsp_here[f]) stale_q[f] <= 1'b1;
         end
 
-        // Mark the answer stale once teardown starts
-        // The lookup can hold the request while its slots are full, so teardown must not wait
-        // for the answer. The request stays pending until the answer arrives to keep a new
-        // request of this context off the same id.
-        if (teardown_i[f] && pending_q[f] && !rsp_here[f]) stale_q[f] <= 1'b1;
+        // Give up the lookup of an ended descriptor or a torn-down function
+        // The lookup can hold a request for long while its slots are full, so the context moves
+        // to the other id at once and drops the old answer when it comes. With both ids owed,
+        // the next lookup waits for one of the answers.
+        if (give_up[f]) begin
+          pending_q[f] <= 1'b0;
+          owed_q[f][gen_q[f]] <= 1'b1;
+          gen_q[f] <= !gen_q[f];
+        end
+        if (owed_here[f]) owed_q[f][rsp_gen] <= 1'b0;
 
         // Scrub the function
         if (scrub_i[f]) begin
@@ -388,38 +407,66 @@ module bsp_sched_ctx
           fault_q[f] <= 1'b0;
           offset_q[f] <= '0;
           count_q[f] <= '0;
-          if (pending_q[f] && !rsp_here[f]) stale_q[f] <= 1'b1;
         end
       end
     end
   end
 
-  // Mark the halves to stop. The slot and queue are written with the descriptor, so a notice
-  // for a descriptor that already left never matches the one that took its place.
+  // Find the queue of a failed request by its slot
+  bsp_ram_1r1w #(
+      .Width($bits(qid_t)),
+      .Depth(NumSlot)
+  ) u_owner_ram (
+      .clk_i,
+      .rd_en_i  (fail_valid_i),
+      .rd_addr_i(fail_slot_i),
+      .rd_data_o(fail_qid),
+      .wr_en_i  (work_valid_i),
+      .wr_addr_i(work_i.slot),
+      .wr_data_i(work_qid)
+  );
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        fail_hit[f][h] = fail_valid_q && (fail_qid == qid(func_t'(f), half_qnum_q[f][h]));
+      end
+    end
+  end
+
+  // Stop every descriptor of a failed queue, held now or taken until the queue halts
+  // Descriptors of one queue and direction arrive in ring order, so each one held or taken after
+  // the notice is the failed descriptor or one behind it. The other direction cannot tell and
+  // stops at the halt.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_valid_q <= 1'b0;
-      fail_slot_q  <= '0;
-      half_slot_q  <= '0;
-      half_qnum_q  <= '0;
-      half_stop_q  <= '0;
+      failed_q <= '0;
+      half_qnum_q <= '0;
+      half_stop_q <= '0;
     end else begin
       fail_valid_q <= fail_valid_i;
-      fail_slot_q  <= fail_slot_i;
 
       for (int unsigned f = 0; f < NumFunc; f++) begin
+        for (int unsigned n = 0; n < QueuesPerFunc; n++) begin
+          if (halted_i[qid(func_t'(f), queue_t'(n))] || teardown_i[f] || scrub_i[f]) begin
+            failed_q[qid(func_t'(f), queue_t'(n))] <= 1'b0;
+          end else if (fail_valid_q && (fail_qid == qid(func_t'(f), queue_t'(n)))) begin
+            failed_q[qid(func_t'(f), queue_t'(n))] <= 1'b1;
+          end
+        end
+
         for (int unsigned h = 0; h < 2; h++) begin
-          if ((fail_valid_q && (fail_slot_q == half_slot_q[f][h]))
-              || halted_i[qid_t'({func_t'(f), half_qnum_q[f][h]})]) begin
+          if (fail_hit[f][h] || halted_i[qid(func_t'(f), half_qnum_q[f][h])]) begin
             half_stop_q[f][h] <= 1'b1;
           end
         end
 
         // Take the arriving descriptor into the free half
         if (arrive[f]) begin
-          half_slot_q[f][desc_wr_addr[0]] <= work_i.slot;
           half_qnum_q[f][desc_wr_addr[0]] <= work_i.qnum;
-          half_stop_q[f][desc_wr_addr[0]] <= halted_i[{work_func, work_i.qnum}];
+          half_stop_q[f][desc_wr_addr[0]] <= halted_i[work_qid] || failed_q[work_qid]
+                                             || (fail_valid_q && (fail_qid == work_qid));
         end
       end
     end
@@ -485,7 +532,7 @@ module bsp_sched_ctx
   // Report holdings of the old epoch and of any state
   always_comb begin
     old_busy_o = queued_old;
-    busy_o = active_q | staged_q | (pending_q & ~stale_q) | busy_q | queued;
+    busy_o = active_q | staged_q | pending_q | busy_q | queued;
     for (int unsigned f = 0; f < NumFunc; f++) begin
       if (leaf_valid_q[f] && (leaf_epoch_q[f] != epoch_i[f])) old_busy_o[f] = 1'b1;
     end
@@ -498,6 +545,11 @@ module bsp_sched_ctx
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (XlatIdW >= FuncW + 2)
+    else $fatal(1, "a lookup id must hold the generation, direction and function");
+  end
+
   // A pick may land in the cycle a teardown or an epoch flip starts. The gate and old_busy cover
   // that request.
   logic pick_ctx_ok;
@@ -506,11 +558,19 @@ module bsp_sched_ctx
                        && !pending_q[pick_func_i] && !fault_q[pick_func_i];
   `BSP_ASSERT(CtxPickReady, pick_valid_i |-> pick_ctx_ok && accept_o)
   `BSP_ASSERT(CtxWorkFree, work_valid_i |-> !staged_q[work_func])
-  `BSP_ASSERT(CtxRspExpected, xlat_rsp_valid_i |-> pending_q[rsp_func])
+  `BSP_ASSERT(CtxRspExpected,
+              xlat_rsp_valid_i |-> rsp_owed || (pending_q[rsp_func] && rsp_gen == gen_q[rsp_func]))
   `BSP_ASSERT(CtxWritebackBusy, wb_valid |-> busy_q[wb_func])
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
+    logic [1:0] held;
+    assign held = {sel_q[f] ? active_q[f] : staged_q[f], sel_q[f] ? staged_q[f] : active_q[f]};
+
     `BSP_ASSERT(CtxStagedHasActive, staged_q[f] |-> active_q[f])
-    `BSP_ASSERT(CtxStaleIsPending, stale_q[f] |-> pending_q[f])
+    `BSP_ASSERT(CtxPendingIdFree, pending_q[f] |-> !owed_now[f])
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      `BSP_ASSERT(CtxFailedQueueStops,
+                  held[h] && failed_q[qid(func_t'(f), half_qnum_q[f][h])] |-> half_stop_q[f][h])
+    end
   end
 `endif
 

@@ -28,9 +28,10 @@ module bsp_sched_ctx_pass
     input ctx_desc_t  desc_i,
     input xlat_leaf_t leaf_i,
 
-    // Context state that gates a leaf request
+    // Context state that gates and names a leaf request
     input func_mask_t leaf_ok_i,
     input func_mask_t pending_i,
+    input func_mask_t gen_i,
 
     // Passes in flight, stage 1 first
     output logic    [CtxNumStage-1:0] stage_valid_o,
@@ -303,7 +304,7 @@ module bsp_sched_ctx_pass
           qnum: s3_q.desc.qnum,
           iova: s3_q.host,
           write: D2h,
-          id: XlatIdW'({D2h, s3_func})
+          id: XlatIdW'({gen_i[s3_func], D2h, s3_func})
       };
 
   // Show the stages to the room count and the holdings report

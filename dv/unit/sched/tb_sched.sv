@@ -1100,15 +1100,23 @@ module tb_sched;
     drain();
   endtask
 
+  // Lookups of a function still held in the translation model
+  function automatic int held_lookups(int func);
+    int count = 0;
+    foreach (u_xlat.pending[i]) if (int'(u_xlat.pending[i].req.func) == func) count++;
+    return count;
+  endfunction
+
   // Tear down functions whose translation requests stay unanswered
   task automatic test_teardown_xlat_held();
-    int waited;
+    int waited, long_read, long_write;
+    longint unsigned setup;
     u_tags.min_latency = 20;
     u_tags.max_latency = 40;
 
     // Hold answers of function 23 in the lookup
-    u_xlat.min_latency = 1500;
-    u_xlat.max_latency = 1500;
+    u_xlat.min_latency = 3000;
+    u_xlat.max_latency = 3000;
     add_desc(23, 0, 64'h0000_0017_0000_0000, 48'h0, 8192, 1'b1);
     add_desc(23, 1, 64'h0000_0017_1000_0000, 48'h0, 8192, 1'b1);
     waited = 0;
@@ -1148,8 +1156,8 @@ module tb_sched;
       $display("  busy fell %0d cycles into the teardown, %0d lookups held", waited,
                u_xlat.pending.size());
     end
-    if (!dut.u_rd_ctx.pending_q[22] || !dut.u_rd_ctx.pending_q[23])
-      fail("read contexts lost track of their requests before the answers");
+    if (dut.u_rd_ctx.owed_q[22] == '0 || dut.u_rd_ctx.owed_q[23] == '0)
+      fail("read contexts gave up their requests without waiting for the old answers");
 
     // Set both up again while the old lookups are outstanding
     func_scrub[22] <= #0.2 1'b1;
@@ -1162,17 +1170,39 @@ module tb_sched;
     func_bme[22] = 1'b1;
     func_bme[23] = 1'b1;
     u_xlat.map_mode[22] = MAP_2M;
-    u_xlat.map_mode[23] = MAP_2M;
     add_desc(22, 0, 64'h0000_0026_0000_0000, 48'h0, 4096);
     add_desc(22, 1, 64'h0000_0026_1000_0000, 48'h0, 4096);
-    add_desc(23, 0, 64'h0000_0027_0000_0000, 48'h0, 4096);
-    add_desc(23, 1, 64'h0000_0027_1000_0000, 48'h0, 4096);
-    wait_cycles(100);
+    long_read = next_slot;
+    add_desc(23, 0, 64'h0000_0027_0000_0000, 48'h0, 1 << 20);
+    long_write = next_slot;
+    add_desc(23, 1, 64'h0000_0027_1000_0000, 48'h0, 1 << 20);
 
-    // Answer the old lookups after the new descriptors are in
+    // Serve new lookups at once, so function 23 must run while its old answers are held
+    setup = cycle;
     u_xlat.min_latency = 2;
     u_xlat.max_latency = 20;
     u_xlat.ready_pct   = 100;
+    waited = 0;
+    while ((read_bytes[23] == 0 || write_bytes[23] == 0) && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (read_bytes[23] == 0 || write_bytes[23] == 0) begin
+      fail("function 23 issued nothing in 1000 cycles after its setup");
+    end else begin
+      $display("  function 23 issued both ways %0d cycles after its setup, %0d old lookups held",
+               cycle - setup, held_lookups(23));
+    end
+    if (held_lookups(23) < 2) fail("the old lookups of function 23 were answered too early");
+
+    // Let the old answers land during the new copies
+    waited = 0;
+    while (held_lookups(23) != 0 && waited < 4000) begin
+      step();
+      waited++;
+    end
+    if (slot_issued[long_read] >= 0 && slot_issued[long_write] >= 0)
+      fail("the copies of function 23 ended before its old answers came back");
     drain();
   endtask
 
@@ -1487,6 +1517,84 @@ module tb_sched;
     drain();
   endtask
 
+  // Queue a descriptor on one queue of a function
+  task automatic add_queue_desc(int func, int qnum, int dir, host_addr_t iova, longint unsigned dev,
+                                int len, bit loose = 1'b1);
+    add_desc(func, dir, iova, dev, len, loose);
+    feed_q[ctx_of(func, dir)][$].qnum = queue_t'(qnum);
+  endtask
+
+  // Halt a queue for a while and let it run again
+  task automatic bounce_halt(int qid);
+    halted[qid] = 1'b1;
+    wait_cycles(200);
+    halted[qid] = 1'b0;
+    step();
+  endtask
+
+  // A failure stops the descriptors behind the failed one in its queue and direction
+  task automatic test_fail_queue_stop();
+    int first, behind, later, other_dir, left, next;
+    int writes_at_notice;
+    longint unsigned notice;
+    int qid;
+
+    u_tags.min_latency = 100;
+    u_tags.max_latency = 200;
+    qid = 20 * int'(QueuesPerFunc) + 4;
+
+    // Fail the active read while another read of its queue waits behind it
+    first = next_slot;
+    add_queue_desc(20, 4, 0, 64'h0000_0014_0000_0000, 48'h0, 65536);
+    behind = next_slot;
+    add_queue_desc(20, 4, 0, 64'h0000_0014_1000_0000, 48'h10000, 65536);
+    other_dir = next_slot;
+    add_queue_desc(20, 4, 1, 64'h0000_0014_2000_0000, 48'h20000, 262144);
+    wait_requests(first, 3);
+    wait_requests(other_dir, 3);
+    notice = cycle;
+    writes_at_notice = slot_observed[other_dir];
+    fail_request(0, first, ST_CPL_UR);
+
+    // Hand over one more read of the queue after the notice
+    later = next_slot;
+    add_queue_desc(20, 4, 0, 64'h0000_0014_3000_0000, 48'h30000, 4096);
+    wait_cycles(2000);
+    check_quiet(first, notice, "failed read");
+    if (slot_observed[behind] != 0 || slot_observed[later] != 0)
+      fail($sformatf("reads behind the failed one issued %0d and %0d requests",
+                     slot_observed[behind], slot_observed[later]));
+    if (slot_issued[behind] < 0 || slot_issued[later] < 0)
+      fail("a read behind the failed one did not end");
+    $display("  the write of the same queue issued %0d requests after the notice",
+             slot_observed[other_dir] - writes_at_notice);
+    if (slot_observed[other_dir] < writes_at_notice + 10)
+      fail("the write of the failed queue stopped at the read notice");
+
+    // Halt and restart the queue, then check that it runs in full
+    bounce_halt(qid);
+    next = next_slot;
+    add_queue_desc(20, 4, 0, 64'h0000_0014_4000_0000, 48'h40000, 8192, 1'b0);
+    wait_cycles(2000);
+    if (slot_issued[next] != slot_expected[next])
+      fail("a read of the restarted queue did not run in full");
+
+    // Fail a write that already left its context while another write of the queue issues
+    left = next_slot;
+    add_queue_desc(20, 4, 1, 64'h0000_0014_5000_0000, 48'h50000, 1024);
+    behind = next_slot;
+    add_queue_desc(20, 4, 1, 64'h0000_0014_6000_0000, 48'h60000, 65536);
+    while ((slot_issued[left] < 0 || slot_observed[behind] < 3) && cycle < notice + 40000) step();
+    if (slot_issued[left] < 0) fail("the short write did not end");
+    notice = cycle;
+    fail_request(1, left, ST_AXI_ERR);
+    wait_cycles(2000);
+    check_quiet(behind, notice, "write behind a failed one that had left");
+
+    bounce_halt(qid);
+    drain();
+  endtask
+
   // Descriptors of a halted queue issue no more and end, other queues go on
   task automatic test_halt_stop();
     int first_slot, second_slot;
@@ -1669,6 +1777,7 @@ module tb_sched;
       "quota_unreachable",
       "fail_stop",
       "halt_stop",
+      "fail_queue_stop",
       "throughput",
       "fair_write",
       "fair_write_records",
@@ -1704,6 +1813,7 @@ module tb_sched;
       "quota_unreachable": test_quota_unreachable();
       "fail_stop": test_fail_stop();
       "halt_stop": test_halt_stop();
+      "fail_queue_stop": test_fail_queue_stop();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();
