@@ -203,9 +203,9 @@ Each row is a fault found in the plan by working a concrete case through it, wit
    * - U5
      - A failed descriptor, and one that a halt discards, kept issuing requests to the end of the copy.
      - high
-     - The request ends and queue halts that bsp_queue already receives also reach the scheduler contexts, which stop the descriptor. A discarded descriptor stops at the halt, after the failed descriptor's record.
-     - ``test_failed_descriptor_stops``, ``test_failed_descriptor_stops_discarded``, sched unit ``fail_stop`` and ``halt_stop``
-     - the first passes; the second fails and is a known issue
+     - The request ends and queue halts that bsp_queue already receives also reach the scheduler contexts, which stop the descriptor. A failure notice also stops every descriptor of the same queue and direction that the contexts hold or take later. A discarded descriptor of the other direction stops at the halt.
+     - ``test_failed_descriptor_stops``, ``test_failed_descriptor_stops_discarded``, sched unit ``fail_stop``, ``fail_queue_stop`` and ``halt_stop``
+     - passes
    * - U6
      - At full size m_axi_rready_o stayed low while RQ took no headers, because a request with all its beats could not leave the read stage.
      - high

@@ -1367,7 +1367,7 @@ When a request of a descriptor fails, the block issues no further request for it
 Queue halt and restart
 ----------------------
 
-A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records and issue no new request once the queue has halted, but each keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
+A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records. Those that copy in the failing descriptor's direction issue no new request once the failure is known, like the failing descriptor itself, and those of the other direction issue none once the queue has halted. Requests already queued for RQ may still be sent. Each discarded descriptor keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
 
 To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 

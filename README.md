@@ -184,11 +184,10 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   fetch's lookup and keeps it while the lookup waits for a walk. When the fetches of more than 32 functions miss at
   once, a function whose ring translations are cached waits for an entry, and its fetch goes out thousands of cycles
   after its doorbell.
-- A descriptor behind a failed one in the same queue stops issuing only when the queue halts, after the failed
-  descriptor's record, so it can still issue requests after the failure is known
-  (`test_failed_descriptor_stops_discarded`, one read 20 cycles after the UR against the test's 16). The scheduler
-  contexts do not know the ring order of the descriptors they hold. Requests that the scheduler has already queued
-  for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
+- A descriptor behind a failed one in the same queue, but copying in the other direction, stops issuing only when
+  the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
+  different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
+  queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
 - A D2H request split at a device 4 KiB boundary takes the read data of its first burst only after the address of its
   second burst is accepted, so a subordinate that accepts no read address while it returns read data stops the D2H
   path.
@@ -198,8 +197,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
-- When a torn-down function's translation request is not answered, its scheduler context stays unusable until the
-  answer comes, so the function's first request after it is set up again can wait behind other functions' walks.
 - In bsp_cpl, a torn-down function's job whose first burst has gone out keeps its lines in the W queue behind other
   functions' W beats, so a stalled subordinate can hold them, although the specification says that other functions'
   data never holds a torn-down function's lines.
