@@ -219,11 +219,11 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - ``test_flr_pf_many_held``, ``test_flr_all_vfs_held``
      - passes (265 and at most 208 cycles)
    * - U8
-     - Every level 0 table pointer was placed in an even set of the 4 KiB cache, beside the leaf of its region's first page.
+     - Every level 0 table pointer was placed in an even set of the 4 KiB cache, beside the leaf of its region's first page, and functions whose pages lay 1 MiB apart put those pages in the same few sets.
      - medium
-     - Pointers are placed by a hash of their region number.
-     - xlat unit ``pointer_sets``, ``test_throughput_4k_leaves``
-     - passes. The top-level case did not reproduce the reported 65% on the earlier RTL either
+     - Leaves and pointers are placed by a fold of the whole page or region number and a function term that keeps functions at the same IOVA, or a power of two apart, in different sets.
+     - xlat unit ``pointer_sets`` and ``stride_sets``, ``test_throughput_4k_leaves``, ``test_throughput_4k_leaves_stride``
+     - passes. ``test_throughput_4k_leaves_stride`` gave 28.7% H2D and 21.2% D2H with pointers in the set of their first leaf and the earlier function term
    * - U9
      - A cached lookup waited for a lookup slot behind other functions' misses, so a 256-byte copy took over 8,500 cycles while 63 functions walked.
      - high

@@ -1137,7 +1137,7 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off or the PF is in teardown, a lookup that needs a table read waits, as described under Fault kinds.
 
-The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, which can also take any other free walker, so a message never waits for a walker behind the table reads of copies. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
+The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, which can also take any other free walker, so a message never waits for a walker behind the table reads of copies. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it. A leaf's set is chosen from its whole page number and its function, and a pointer's from its region number and its function. When function f uses IOVA B + f x S, with S a power of two of at least 4 KiB and B a multiple of 64 x S, or when every function uses the same IOVA, the 64 leaves of that IOVA take 64 different sets. Their pointers do as well when S is at least 2 MiB. A pointer never takes the set of the first leaf of its own region.
 
 No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 

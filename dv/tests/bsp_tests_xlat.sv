@@ -202,9 +202,8 @@
               longint'(bsp_dpi_queue_ctrl(1, log2, 0)), 4);
   endtask
 
-  // Put a function's rings and block pages on the first pages of a random 2 MiB region
-  task automatic place_function(input int func, input int log2);
-    addr_t region = addr_t'(rng.below(1 << 18)) << 21;
+  // Put a function's rings and block pages on the first pages of a window
+  task automatic place_function(input int func, input int log2, input addr_t region);
     addr_t pa = func_pa(func) + 64'h0200_0000;
     addr_t page[LeafPages];
     for (int i = 0; i < LeafPages; i++) page[i] = region + addr_t'(i) * 64'h1000;
@@ -247,8 +246,9 @@
     end
   endtask
 
-  // Both directions on 64 functions whose six pages each sit in a 2 MiB region of 4 KiB leaves
-  task automatic test_throughput_4k_leaves();
+  // Both directions on 64 functions whose six pages each sit at the start of a window of 4 KiB
+  // leaves, in a random 2 MiB region or at a fixed stride from one function to the next
+  task automatic run_4k_leaves(input string label, input addr_t stride);
     int funcs = 64;
     int log2 = 5;
     int first_bin;
@@ -263,7 +263,9 @@
     block_page.delete();
     kept_posted.delete();
     kept_done.delete();
-    for (int f = 0; f < funcs; f++) place_function(f, log2);
+    for (int f = 0; f < funcs; f++)
+      place_function(f, log2, stride != 0 ? LeafStrideIova + addr_t'(f) * stride
+                                          : addr_t'(rng.below(1 << 18)) << 21);
     tb_note($sformatf("%0d functions placed, %0d pages on 4 KiB leaves", funcs, funcs * LeafPages));
 
     // Use every page once
@@ -283,7 +285,7 @@
     join_none
     wait_cycles(1);
     doorbells_at = cycle;
-    measure_rates(doorbells_at + LeafWarmup, "leaf_4k", first_bin);
+    measure_rates(doorbells_at + LeafWarmup, label, first_bin);
     keep_running = 0;
     note_spread(first_bin, funcs, "4 KiB leaves");
     window_start = longint'(first_bin) * PerfBin;
@@ -295,6 +297,17 @@
         walks++;
     tb_note($sformatf("table reads in the window: %0d", walks));
     expect_clean_run();
+  endtask
+
+  localparam addr_t LeafStrideIova = 64'h0000_0020_0000_0000;
+
+  task automatic test_throughput_4k_leaves();
+    run_4k_leaves("leaf_4k", 0);
+  endtask
+
+  // Give each function a window 1 MiB above the previous one's
+  task automatic test_throughput_4k_leaves_stride();
+    run_4k_leaves("leaf_4k_stride", 64'h10_0000);
   endtask
 
   // Translation misses with each stream in a 1 GiB region of its own
@@ -348,4 +361,5 @@
   `BSP_TEST("test_xlat_level0_no_leaf_bit", test_xlat_level0_no_leaf_bit)
   `BSP_TEST("test_small_copy_walks_elsewhere", test_small_copy_walks_elsewhere)
   `BSP_TEST("test_throughput_4k_leaves", test_throughput_4k_leaves)
+  `BSP_TEST("test_throughput_4k_leaves_stride", test_throughput_4k_leaves_stride)
   `BSP_TEST("test_throughput_translation_misses_spread", test_throughput_translation_misses_spread)

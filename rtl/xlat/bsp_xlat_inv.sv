@@ -60,11 +60,11 @@ module bsp_xlat_inv
   logic batch_all_q, batch_all_d;
   set_t sweep_set_q, sweep_set_d;
   logic [SetW:0] sweep_left_q, sweep_left_d;
-  logic [2*SetW-1:0] sweep_page_q, sweep_page_d;
+  page_t sweep_page_q, sweep_page_d;
   func_t sweep_func_q, sweep_func_d;
   logic sweep_range_q, sweep_range_d;
   logic [1:0] sweep_pointers_q, sweep_pointers_d;
-  logic [2*SetW-1:0] first_region, last_region;
+  logic [RegionW-1:0] first_region, last_region;
 
   func_mask_t epoch_q;
   func_mask_t draining_q;
@@ -104,8 +104,8 @@ module bsp_xlat_inv
   assign take_head = state_q == INV_IDLE && head_ok && (requests == '0 || merge_head);
   assign cmd_pop_o = take_head;
 
-  assign first_region = scope_q.first[LevelIndexW+:2*SetW];
-  assign last_region = scope_q.last[LevelIndexW+:2*SetW];
+  assign first_region = scope_q.first[PageW-1:LevelIndexW];
+  assign last_region = scope_q.last[PageW-1:LevelIndexW];
 
   // Saturate the range end at the top of the IOVA space
   assign last_sum = {1'b0, scope_q.first} + (PageW + 1)'(pages_q);
@@ -152,7 +152,7 @@ module bsp_xlat_inv
         scope_d.last = last_sum[PageW] ? '1 : last_sum[PageW-1:0];
         // Visit the table pointer sets of the first and last region of a short range, then the
         // set of each of its pages. A long range or a whole function visits every set.
-        sweep_page_d = scope_q.first[2*SetW-1:0];
+        sweep_page_d = scope_q.first;
         if (scope_q.range && pages_q < 16'(Leaf4kSets)) begin
           sweep_set_d = pointer_set(sweep_func_q, first_region);
           sweep_left_d = (SetW + 1)'(pages_q);

@@ -287,8 +287,8 @@ module bsp_xlat_lookup
 
   // Hold a fill or sweep while another one to its set is in the next two stages, because its
   // RAM read would not see that write
-  assign p1_hashed = p1_q.pointer ? pointer_set(p1_q.func, p1_q.iova[PageShift+LevelIndexW+:2*SetW])
-                                  : leaf_set(p1_q.func, p1_key[2*SetW-1:0]);
+  assign p1_hashed = p1_q.pointer ? pointer_set(p1_q.func, p1_q.iova[IovaW-1:PageShift+LevelIndexW])
+                                  : leaf_set(p1_q.func, p1_key);
   assign p1_set = p1_q.kind == OP_SWEEP ? p1_q.iova[PageShift+:SetW] : p1_hashed;
   assign p2_set = p2_set_q;
   assign p1_modifies = p1_q.valid && (p1_q.kind == OP_FILL || p1_q.kind == OP_SWEEP);
@@ -749,8 +749,8 @@ module bsp_xlat_lookup
   // Fills name the set of their leaf through the group base
   set_t fill_set;
   assign fill_set = leaf_fill_i.pointer
-                  ? pointer_set(leaf_fill_i.func, leaf_fill_i.page[LevelIndexW+:2*SetW])
-                  : leaf_set(leaf_fill_i.func, leaf_fill_i.page[2*SetW-1:0]);
+                  ? pointer_set(leaf_fill_i.func, leaf_fill_i.page[PageW-1:LevelIndexW])
+                  : leaf_set(leaf_fill_i.func, leaf_fill_i.page);
   `BSP_ASSERT(LookupFillSet, leaf_fill_valid_i |-> (leaf_fill_i.group_set ^ fill_low) == fill_set)
 `endif
 

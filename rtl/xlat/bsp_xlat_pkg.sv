@@ -19,7 +19,14 @@ package bsp_xlat_pkg;
   localparam int unsigned GroupEntries = 8;
   localparam int unsigned GroupIndexW = $clog2(GroupEntries);
   localparam int unsigned FillAhead = 3;
-  localparam int unsigned FuncShift = SetW - FuncW;
+  localparam int unsigned RegionW = PageW - LevelIndexW;
+
+  // Set bits flipped by each function bit, one SetW-bit column per bit, chosen by
+  // scripts/leaf_set_spread.py. Functions whose pages lie at the same address, or at addresses
+  // that step by a power of two from one function to the next, then get distinct sets.
+  localparam logic [FuncW*SetW-1:0] FuncSpread =
+      SetW == 7 && FuncW == 6 ? (FuncW * SetW)'({7'd85, 7'd112, 7'd91, 7'd38, 7'd34, 7'd62})
+                              : (FuncW * SetW)'({3'd7, 3'd5});
 
   typedef logic [PageW-1:0] page_t;
   typedef logic [PpnW-1:0] ppn_t;
@@ -134,24 +141,40 @@ package bsp_xlat_pkg;
     logic write;
   } walk_result_t;
 
-  // Place a 4 KiB leaf in a set. The function and the next page bits are folded in, because
-  // functions often use the same IOVAs, and a set taken by all of them would thrash. The page
-  // bits within a group only flip set bits, so the leaves of a group share one set base.
-  function automatic set_t leaf_set(func_t func, logic [2*SetW-1:0] page_low);
-    return page_low[SetW-1:0] ^ page_low[2*SetW-1:SetW] ^ (set_t'(func) << FuncShift);
+  // Fold a page or region number into a set, SetW bits at a time
+  function automatic set_t fold_set(page_t value);
+    set_t folded = '0;
+    for (int unsigned bit_index = 0; bit_index < PageW; bit_index += SetW) begin
+      folded ^= set_t'(value >> bit_index);
+    end
+    return folded;
   endfunction
 
-  // Place a table pointer by its region number. Hashing the first page of the region instead
-  // would put every pointer in an even set, the set of that page's own leaf.
-  function automatic set_t pointer_set(func_t func, logic [2*SetW-1:0] region_low);
-    return region_low[SetW-1:0] ^ region_low[2*SetW-1:SetW] ^ (set_t'(func) << FuncShift);
+  function automatic set_t func_spread(func_t func);
+    set_t spread = '0;
+    for (int unsigned i = 0; i < FuncW; i++) begin
+      if (func[i]) spread ^= FuncSpread[i*SetW+:SetW];
+    end
+    return spread;
+  endfunction
+
+  // Place a 4 KiB leaf in a set. The page bits within a group only flip set bits, so the leaves
+  // of a group share one set base.
+  function automatic set_t leaf_set(func_t func, page_t page);
+    return fold_set(page) ^ func_spread(func);
+  endfunction
+
+  // Place a table pointer by its region number. The top set bit is flipped, so a pointer never
+  // takes the set of its region's first leaf.
+  function automatic set_t pointer_set(func_t func, logic [RegionW-1:0] region);
+    return fold_set(page_t'(region)) ^ func_spread(func) ^ (set_t'(1) << (SetW - 1));
   endfunction
 
   // Recover the page of a cached leaf from its set, tag and function. A pointer's page bits
   // below the tag are zero.
   function automatic page_t leaf_page(set_t set, func_t func, logic pointer, vtag_t vtag);
     if (pointer) return {vtag, SetW'(0)};
-    return {vtag, set ^ vtag[SetW-1:0] ^ (set_t'(func) << FuncShift)};
+    return {vtag, set ^ func_spread(func) ^ fold_set({vtag, SetW'(0)})};
   endfunction
 
   // Test an associative entry against an invalidation scope. A coarse entry is compared as the

@@ -251,9 +251,9 @@ module bsp_xlat_walk
     group_in.base = page_q[cpl_walker][PageW-1:GroupIndexW];
     group_in.need = page_q[cpl_walker][GroupIndexW-1:0];
     group_in.group_set =
-        leaf_set(func_q[cpl_walker], {group_in.base[2*SetW-1:GroupIndexW], GroupIndexW'(0)});
+        leaf_set(func_q[cpl_walker], {group_in.base, GroupIndexW'(0)});
     group_in.pointer_set =
-        pointer_set(func_q[cpl_walker], page_q[cpl_walker][LevelIndexW+:2*SetW]);
+        pointer_set(func_q[cpl_walker], page_q[cpl_walker][PageW-1:LevelIndexW]);
     group_in.table_ppn = table_q[cpl_walker];
     for (int unsigned i = 0; i < GroupEntries; i++) begin
       group_in.usable[i] = group_pte[i].valid && group_pte[i].rsvd_lo == '0

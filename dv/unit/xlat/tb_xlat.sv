@@ -1403,6 +1403,68 @@ module tb_xlat;
     walk_latency_max = saved_max;
   endtask
 
+  // Layouts a power of two apart, with every function on six pages of its own window
+  localparam logic [63:0] RegionStride = 64'h0000_0004_0000_0000;
+
+  task automatic test_stride_sets();
+    xlat_rsp_t got;
+    logic [63:0] word;
+    logic [7:0] count;
+    int walks;
+
+    // Check that each stride gives every function its own leaf and pointer set
+    for (int shift = 0; shift <= bsp_xlat_pkg::PageW; shift++) begin
+      bit leaf_taken[Leaf4kSets];
+      bit pointer_taken[Leaf4kSets];
+      int clashes = 0;
+      for (int f = 0; f < NumFunc; f++) begin
+        bsp_xlat_pkg::set_t leaf =
+            bsp_xlat_pkg::leaf_set(func_t'(f), bsp_xlat_pkg::page_t'(64'(f) << shift));
+        bsp_xlat_pkg::set_t pointer =
+            bsp_xlat_pkg::pointer_set(func_t'(f), bsp_xlat_pkg::RegionW'(64'(f) << shift));
+        if (leaf_taken[leaf]) clashes++;
+        if (shift <= bsp_xlat_pkg::RegionW && pointer_taken[pointer]) clashes++;
+        leaf_taken[leaf] = 1'b1;
+        pointer_taken[pointer] = 1'b1;
+      end
+      if (clashes != 0) fail($sformatf("stride 2^%0d pages: %0d functions share a set", shift,
+                                       clashes));
+    end
+
+    // Start from an empty cache
+    reg_read(MgInvCmd, word);
+    count = status_count(word);
+    invalidate(INV_ALL, 0, 0, 1);
+    wait_count(count + 1);
+
+    // Map six pages per function at a 1 MiB stride and use each once
+    for (int f = 0; f < NumFunc; f++) begin
+      set_root(f, new_table());
+      for (int p = 0; p < 6; p++) begin
+        map(f, RegionStride + (64'(f) << 20) + (64'(p) << 12), 0, leaf_ppn(f, p + 100), 1, 1);
+      end
+    end
+    for (int f = 0; f < NumFunc; f++) begin
+      for (int p = 0; p < 6; p++) begin
+        lookup(p % 2, f, RegionStride + (64'(f) << 20) + (64'(p) << 12), 0, got);
+        if (got.fault != XF_NONE) fail($sformatf("f%0d page %0d faulted", f, p));
+      end
+    end
+    wait_idle();
+
+    // Look every page up again without a table read
+    walks = walk_count;
+    for (int f = 0; f < NumFunc; f++) begin
+      for (int p = 0; p < 6; p++) begin
+        lookup(p % 2, f, RegionStride + (64'(f) << 20) + (64'(p) << 12), 0, got);
+      end
+    end
+    $display("  %0d functions at a 1 MiB stride: %0d table reads on the second pass", NumFunc,
+             walk_count - walks);
+    if (walk_count != walks) fail($sformatf("%0d leaves replaced", walk_count - walks));
+    forget_answers();
+  endtask
+
   // Run every test
   initial begin
     int seed;
@@ -1495,6 +1557,10 @@ module tb_xlat;
     $display("xlat: sequential copies of many functions");
     test_streams();
     finish_test("streams");
+
+    $display("xlat: sets of strided layouts");
+    test_stride_sets();
+    finish_test("stride_sets");
 
     if (fault_events != fault_responses) begin
       $display("FAIL fault_events: %0d events for %0d faulting responses", fault_events,

@@ -67,7 +67,8 @@ misses its target is also in the known-issues list below.
 | H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
 | D2H rate, same run | at least 90% | 94.4% | `test_throughput_both_directions` |
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.5% D2H | `test_throughput_weight_one` |
-| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.5% D2H | `test_throughput_4k_leaves` |
+| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves` |
+| Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
 | Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 62.6% H2D, 66.3% D2H (misses) | `test_throughput_translation_misses` |
 | Same, each function's streams in gigabyte regions of their own | at least 90% each | 56.0% H2D, 58.5% D2H (misses) | `test_throughput_translation_misses_spread` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
