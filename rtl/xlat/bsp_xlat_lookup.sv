@@ -97,6 +97,7 @@ module bsp_xlat_lookup
     op_kind_e kind;
     lookup_slot_t slot;
     logic no_slot;
+    logic turn;
     client_t client;
     logic [XlatIdW-1:0] id;
     func_t func;
@@ -144,16 +145,26 @@ module bsp_xlat_lookup
   func_mask_t owed_q, served_q, later_q;
   logic [OwedWaitW-1:0] owed_wait_q;
 
+  // Walker turns
+  func_t turn_q, turn_func_q;
+  lookup_slot_t [NumFunc-1:0] turn_slot_q;
+  logic hold_q;
+  lookup_slot_t hold_slot_q;
+
   // Outputs
   logic [NumXlatClient-1:0] rsp_valid_q;
   xlat_rsp_t rsp_q;
   logic fault_valid_q;
   fault_t fault_q;
 
-  slot_mask_t respond_ready, waiting, free_slot;
-  lookup_slot_t respond_slot, replay_slot, replay_after, free_index, replay_pointer_q;
+  slot_mask_t respond_ready, asking, prompt, in_turn, free_slot;
+  lookup_slot_t respond_slot, prompt_slot, prompt_after, free_index, replay_pointer_q;
+  lookup_slot_t replay_slot, turn_slot, turn_after, turn_start;
   lookup_slot_t client_slot;
-  logic respond_any, replay_any, free_any, client_slot_any, walker_any, msix_walker_any;
+  logic respond_any, prompt_any, free_any, client_slot_any, walker_any, msix_walker_any;
+  func_mask_t asking_func;
+  func_t turn_pick;
+  logic take_turn, take_hold, turn_pipe, turn_busy, turn_ready, shared_ok;
   logic slot_allowed, grant, owed_retry, owed_timeout;
   func_t client_func;
   func_mask_t owed_next, served_next, later_next;
@@ -214,41 +225,72 @@ module bsp_xlat_lookup
     else walker_retry_q <= walker_retry_i & ~walker_free_i;
   end
 
-  // Find slots that need the pipeline. A waiting slot of a function in teardown replays without
-  // a free walker, because its answer is a retry and teardown must not wait for the walkers.
-  // The last walker is kept for MSI-X lookups, so a message never waits behind copies' walks.
+  // Sort the waiting slots. A slot of a function in teardown replays without a walker, because
+  // its answer is a retry and teardown must not wait for the walkers. The last walker is kept for
+  // MSI-X lookups, so a message replays as soon as that walker is free.
   assign walker_any = (walker_free_i & ~MsixWalkerMask) != '0;
-  assign msix_walker_any = walker_free_i != '0;
+  assign msix_walker_any = (walker_free_i & MsixWalkerMask) != '0;
 
   always_comb begin
+    asking_func = '0;
     for (int unsigned s = 0; s < NumLookupSlot; s++) begin
       respond_ready[s] = slot_state_q[s] == SL_ATTACHED
                       && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
-      waiting[s] = slot_state_q[s] == SL_WAITING
-                && ((slot_q[s].client == client_t'(XC_MSIX) ? msix_walker_any : walker_any)
-                    || slot_teardown_q[s]);
+      asking[s] = slot_state_q[s] == SL_WAITING && !slot_teardown_q[s];
+      prompt[s] = slot_state_q[s] == SL_WAITING
+               && (slot_teardown_q[s] || (slot_q[s].client == client_t'(XC_MSIX) && msix_walker_any));
+      in_turn[s] = asking[s] && slot_q[s].func == turn_func_q;
       free_slot[s] = slot_state_q[s] == SL_FREE;
+      if (asking[s]) asking_func[slot_q[s].func] = 1'b1;
     end
   end
 
   always_comb begin
     respond_slot = '0;
-    replay_slot  = '0;
+    prompt_slot  = '0;
+    prompt_after = '0;
+    turn_slot    = '0;
+    turn_after   = '0;
     free_index   = '0;
-    replay_after = '0;
     for (int s = NumLookupSlot - 1; s >= 0; s--) begin
       if (respond_ready[s]) respond_slot = lookup_slot_t'(s);
-      if (waiting[s]) replay_slot = lookup_slot_t'(s);
-      if (waiting[s] && lookup_slot_t'(s) >= replay_pointer_q) replay_after = lookup_slot_t'(s);
+      if (prompt[s]) prompt_slot = lookup_slot_t'(s);
+      if (prompt[s] && lookup_slot_t'(s) >= replay_pointer_q) prompt_after = lookup_slot_t'(s);
+      if (in_turn[s]) turn_slot = lookup_slot_t'(s);
+      if (in_turn[s] && lookup_slot_t'(s) >= turn_start) turn_after = lookup_slot_t'(s);
       if (free_slot[s] && s != MsixSlot) free_index = lookup_slot_t'(s);
     end
-    if ((waiting & ~((slot_mask_t'(1) << replay_pointer_q) - 1'b1)) != '0) begin
-      replay_slot = replay_after;
+    if ((prompt & ~((slot_mask_t'(1) << replay_pointer_q) - 1'b1)) != '0) begin
+      prompt_slot = prompt_after;
+    end
+    if ((in_turn & ~((slot_mask_t'(1) << turn_start) - 1'b1)) != '0) begin
+      turn_slot = turn_after;
     end
     respond_any = respond_ready != '0;
-    replay_any = waiting != '0;
+    prompt_any = prompt != '0;
     free_any = (free_slot & ~(slot_mask_t'(1) << MsixSlot)) != '0;
   end
+
+  // Give walkers to waiting lookups in turn by function. The function is picked a cycle ahead,
+  // and one turn is in the pipeline at a time, so the walker it saw free is still free at the
+  // last stage. While any lookup waits or a turn is in the pipeline, only the turn and MSI-X
+  // lookups on their own walker start walks. A turn first looks the page up again, because a
+  // walk may have placed its leaf meanwhile, and keeps the turn for a second pass when it must
+  // look for the table pointer.
+  always_comb begin
+    turn_pick = turn_q;
+    for (int i = NumFunc - 1; i >= 0; i--) begin
+      if (asking_func[func_t'(turn_q + func_t'(i))]) turn_pick = func_t'(turn_q + func_t'(i));
+    end
+  end
+
+  assign turn_start = turn_slot_q[turn_func_q] + 1'b1;
+  assign turn_pipe = (p1_q.valid && p1_q.turn) || (p2_q.valid && p2_q.turn)
+                  || (p3_q.valid && p3_q.turn);
+  assign turn_busy = turn_pipe || hold_q;
+  assign turn_ready = (in_turn != '0 && walker_any && !turn_busy) || (hold_q && !turn_pipe);
+  assign shared_ok = p3_q.turn
+                  || (asking == '0 && !(p1_q.valid && p1_q.turn) && !(p2_q.valid && p2_q.turn));
 
   // Pick a client, round robin
   always_comb begin
@@ -305,7 +347,10 @@ module bsp_xlat_lookup
   assign take_respond = respond_any;
   assign take_sweep = !take_respond && sweep_valid_i && !sweep_blocked;
   assign take_fill = !take_respond && !take_sweep && leaf_fill_valid_i && !fill_blocked;
-  assign take_replay = !take_respond && !take_sweep && !take_fill && replay_any;
+  assign take_replay = !take_respond && !take_sweep && !take_fill && (turn_ready || prompt_any);
+  assign take_turn = take_replay && turn_ready;
+  assign take_hold = take_turn && hold_q;
+  assign replay_slot = take_hold ? hold_slot_q : take_turn ? turn_slot : prompt_slot;
   // Take a request even without a slot for it. Such a lookup is answered if it hits and retried
   // if it misses, so misses that wait for walkers never hold up hits of other functions.
   assign take_client = !take_respond && !take_sweep && !take_fill && !take_replay && enable_i
@@ -336,7 +381,8 @@ module bsp_xlat_lookup
       p0_op.kind = OP_LOOKUP;
       p0_op.slot = take_replay ? replay_slot : client_slot;
       p0_op.no_slot = take_client && !client_slot_any;
-      p0_op.pointer = take_replay && slot_probe_q[replay_slot];
+      p0_op.turn = take_turn;
+      p0_op.pointer = take_hold || (take_replay && !take_turn && slot_probe_q[replay_slot]);
     end
     if (take_respond || take_replay) begin
       p0_op.client = slot_q[p0_op.slot].client;
@@ -408,7 +454,7 @@ module bsp_xlat_lookup
       client_pointer_q <= '0;
       replay_pointer_q <= '0;
     end else begin
-      if (take_replay) replay_pointer_q <= replay_slot + 1'b1;
+      if (take_replay && !take_turn) replay_pointer_q <= prompt_slot + 1'b1;
       p1_q <= p0_op;
       p2_q <= p1_q;
       p3_q <= p2_q;
@@ -435,8 +481,11 @@ module bsp_xlat_lookup
   assign merge_now = p3_merge_q & walker_mergeable_i;
   assign upper_fine = upper_hit_i && !upper_i.coarse;
 
-  assign walker_usable = p3_q.client == client_t'(XC_MSIX) ? walker_free_i
-                                                            : walker_free_i & ~MsixWalkerMask;
+  // Put a message on its own walker first
+  always_comb begin
+    walker_usable = shared_ok ? walker_free_i & ~MsixWalkerMask : '0;
+    if (p3_q.client == client_t'(XC_MSIX) && msix_walker_any) walker_usable = MsixWalkerMask;
+  end
 
   always_comb begin
     merge_index = '0;
@@ -617,6 +666,28 @@ module bsp_xlat_lookup
     end
   end
 
+  // Advance the turn past the function served, and its slot pointer past the slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+      turn_func_q <= '0;
+      turn_slot_q <= '0;
+      hold_q <= 1'b0;
+      hold_slot_q <= '0;
+    end else begin
+      turn_func_q <= turn_pick;
+      if (take_turn && !take_hold) begin
+        turn_q <= turn_func_q + 1'b1;
+        turn_slot_q[turn_func_q] <= turn_slot;
+      end
+      if (take_hold) hold_q <= 1'b0;
+      if (p3_q.valid && p3_q.turn && probe) begin
+        hold_q <= 1'b1;
+        hold_slot_q <= p3_q.slot;
+      end
+    end
+  end
+
   assign slot_done = respond && !p3_q.no_slot;
 
   // Track slots
@@ -745,6 +816,43 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupMsixWalkerKept,
               start && p3_q.client != client_t'(XC_MSIX) |-> !MsixWalkerMask[free_walker])
   `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
+
+  // A turn finds the walker it was given, and every other start waits while a lookup waits
+  logic shared_start;
+  assign shared_start = start && !MsixWalkerMask[free_walker];
+  `BSP_ASSERT(LookupTurnWalker, p3_q.valid && p3_q.turn |-> !wait_walker)
+  `BSP_ASSERT(LookupTurnOnly, shared_start && asking != '0 |-> p3_q.turn)
+  `BSP_ASSERT(LookupTurnAlone, take_turn |-> !turn_pipe)
+  `BSP_ASSERT(LookupHoldWaits, hold_q |-> slot_state_q[hold_slot_q] == SL_WAITING)
+  `BSP_ASSERT(LookupHoldPointer, p3_q.valid && p3_q.turn && p3_q.pointer |-> !probe)
+
+  // Once a function waits for a walker, at most one walk of every other function starts before
+  // its next turn
+  func_mask_t [NumFunc-1:0] started_ahead_q;
+  logic turn_overrun;
+  always_comb begin
+    turn_overrun = 1'b0;
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      if (shared_start && asking_func[f] && p3_q.func != func_t'(f)
+          && started_ahead_q[f][p3_q.func]) begin
+        turn_overrun = 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_ahead_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFunc; f++) begin
+        if (!asking_func[f] || (take_turn && !take_hold && turn_func_q == func_t'(f))) begin
+          started_ahead_q[f] <= '0;
+        end else if (shared_start && p3_q.func != func_t'(f)) begin
+          started_ahead_q[f][p3_q.func] <= 1'b1;
+        end
+      end
+    end
+  end
+  `BSP_ASSERT(LookupTurnBound, !turn_overrun)
 
   // Fills name the set of their leaf through the group base
   set_t fill_set;
