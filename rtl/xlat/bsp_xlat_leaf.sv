@@ -39,6 +39,7 @@ module bsp_xlat_leaf
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] valid_q;
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] used_q;
   logic [Leaf4kSets-1:0][Leaf4kWays-1:0] recent_q;
+  logic [Leaf4kSets-1:0][Leaf4kWays-1:0] reused_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_q;
   logic [NumFunc-1:0][LeafCountW-1:0] count_d;
   logic [NumFunc-1:0][Leaf4kWays-1:0] removed_by_func;
@@ -51,14 +52,14 @@ module bsp_xlat_leaf
   func_t p2_func_q;
   logic p2_pointer_q;
   vtag_t p2_vtag_q;
-  way_mask_t p2_valid_q, p2_used_q, p2_recent_q;
+  way_mask_t p2_valid_q, p2_used_q, p2_recent_q, p2_reused_q;
 
   logic  p3_read_q;
   set_t  p3_set_q;
   func_t p3_func_q;
   logic  p3_pointer_q;
   vtag_t p3_vtag_q;
-  way_mask_t p3_valid_q, p3_used_q, p3_recent_q, p3_hit_q, p3_own_q, p3_clear_q;
+  way_mask_t p3_valid_q, p3_used_q, p3_recent_q, p3_reused_q, p3_hit_q, p3_own_q, p3_clear_q;
   leaf_entry_t [Leaf4kWays-1:0] p3_way_q;
 
   leaf_entry_t [Leaf4kWays-1:0] way_data;
@@ -66,7 +67,8 @@ module bsp_xlat_leaf
   set_t read_set, p3_set;
 
   way_mask_t victim_mask, hit_pick, own_pick, free_pick, stale_pick, recent_pick, waiting_pick;
-  way_mask_t removed, stale, recent, waiting, expired;
+  way_mask_t kept_stale_pick, kept_recent_pick;
+  way_mask_t removed, stale, recent, kept_stale, kept_recent, waiting, expired;
   logic fill_write, added, age;
   leaf_entry_t fill_entry;
 
@@ -100,6 +102,7 @@ module bsp_xlat_leaf
       p2_valid_q <= '0;
       p2_used_q <= '0;
       p2_recent_q <= '0;
+      p2_reused_q <= '0;
     end else begin
       p2_read_q <= read_i;
       p2_set_q <= read_set;
@@ -109,6 +112,7 @@ module bsp_xlat_leaf
       p2_valid_q <= valid_q[read_set];
       p2_used_q <= used_q[read_set];
       p2_recent_q <= recent_q[read_set];
+      p2_reused_q <= reused_q[read_set];
     end
   end
 
@@ -137,6 +141,7 @@ module bsp_xlat_leaf
       p3_valid_q <= '0;
       p3_used_q <= '0;
       p3_recent_q <= '0;
+      p3_reused_q <= '0;
       p3_hit_q <= '0;
       p3_own_q <= '0;
       p3_clear_q <= '0;
@@ -150,6 +155,7 @@ module bsp_xlat_leaf
       p3_valid_q <= p2_valid_q;
       p3_used_q <= p2_used_q;
       p3_recent_q <= p2_recent_q;
+      p3_reused_q <= p2_reused_q;
       p3_hit_q <= p2_read_q ? hit : '0;
       p3_own_q <= own;
       p3_clear_q <= clear;
@@ -171,16 +177,22 @@ module bsp_xlat_leaf
 
   assign hit_o = p3_hit_q != '0;
 
-  // Choose where a fill goes: its own key, else an own way at the cap, else a free way, a used
-  // way not used since the set last aged, any used way, and last a leaf still waiting for its
-  // first use. A group fill holds leaves that a sequential copy reaches only later, while the
-  // leaves it has used are dead, so waiting leaves are kept longest.
-  assign stale = p3_valid_q & p3_used_q & ~p3_recent_q;
-  assign recent = p3_valid_q & p3_used_q & p3_recent_q;
+  // Choose where a fill goes: its own key, else an own way at the cap, else a free way, then a
+  // used way in this order: used once and not since the set last aged, used once, used again
+  // and not since the set last aged, used again. A leaf still waiting for its first use goes
+  // last. A sequential copy uses each data leaf once, while ring pages are used by every fetch
+  // and record, so leaves used again are kept over those used once, and the leaves a group fill
+  // placed ahead of a copy are kept longest.
+  assign stale = p3_valid_q & p3_used_q & ~p3_recent_q & ~p3_reused_q;
+  assign recent = p3_valid_q & p3_used_q & p3_recent_q & ~p3_reused_q;
+  assign kept_stale = p3_valid_q & p3_used_q & ~p3_recent_q & p3_reused_q;
+  assign kept_recent = p3_valid_q & p3_used_q & p3_recent_q & p3_reused_q;
   assign waiting = p3_valid_q & ~p3_used_q;
   assign own_pick = pick_rotated(p3_own_q, rotate_q);
   assign stale_pick = pick_rotated(stale, rotate_q);
   assign recent_pick = pick_rotated(recent, rotate_q);
+  assign kept_stale_pick = pick_rotated(kept_stale, rotate_q);
+  assign kept_recent_pick = pick_rotated(kept_recent, rotate_q);
   assign waiting_pick = pick_rotated(waiting, rotate_q);
 
   always_comb begin
@@ -204,6 +216,11 @@ module bsp_xlat_leaf
       victim_mask = stale_pick;
     end else if (recent != '0) begin
       victim_mask = recent_pick;
+      age = 1'b1;
+    end else if (kept_stale != '0) begin
+      victim_mask = kept_stale_pick;
+    end else if (kept_recent != '0) begin
+      victim_mask = kept_recent_pick;
       age = 1'b1;
     end else begin
       victim_mask = waiting_pick;
@@ -235,29 +252,35 @@ module bsp_xlat_leaf
   end
 
   // Track use for the victim choice. A hit marks a way used and recent, and a new leaf starts
-  // recent and is used only if its walk answered the lookup that asked for it. A fill that takes
-  // a recent way ages the set, and a leaf still unused after a whole age then counts as used, so
-  // leaves that nobody wants do not stay. A pointer hit only marks the pointer recent, because a
-  // pointer is wanted once for each group of its region.
+  // recent and is used only if its walk answered the lookup that asked for it. A hit on a used
+  // leaf also marks it used again. A fill that takes a recent way ages the set, and a leaf still
+  // unused after a whole age then counts as used, so leaves that nobody wants do not stay. An
+  // age also clears the mark of leaves not used since the age before, so a page that is no
+  // longer used again falls back to the leaves used once. A pointer hit only marks the pointer
+  // recent, because a pointer is wanted once for each group of its region.
   assign expired = valid_q[p3_set] & ~used_q[p3_set] & ~recent_q[p3_set];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
       recent_q <= '0;
+      reused_q <= '0;
     end else if (added && age) begin
       used_q[p3_set]   <= ((used_q[p3_set] | expired) & ~victim_mask)
                         | (fill_need_i ? victim_mask : '0);
       recent_q[p3_set] <= victim_mask;
+      reused_q[p3_set] <= reused_q[p3_set] & recent_q[p3_set] & ~victim_mask;
     end else if (added) begin
       used_q[p3_set]   <= (used_q[p3_set] & ~victim_mask) | (fill_need_i ? victim_mask : '0);
       recent_q[p3_set] <= recent_q[p3_set] | victim_mask;
+      reused_q[p3_set] <= reused_q[p3_set] & ~victim_mask;
     end else if (fill_write && fill_need_i) begin
       used_q[p3_set]   <= used_q[p3_set] | victim_mask;
       recent_q[p3_set] <= recent_q[p3_set] | victim_mask;
     end else if (touch_i && p3_hit_q != '0) begin
       used_q[p3_set]   <= used_q[p3_set] | (p3_pointer_q ? '0 : hit_pick);
       recent_q[p3_set] <= recent_q[p3_set] | hit_pick;
+      reused_q[p3_set] <= reused_q[p3_set] | (p3_pointer_q ? '0 : hit_pick & used_q[p3_set]);
     end
   end
 
@@ -297,6 +320,7 @@ module bsp_xlat_leaf
 `ifndef SYNTHESIS
   `BSP_ASSERT(LeafHitOwnFunc, hit_o |-> hit_entry_o.func == p3_func_q)
   `BSP_ASSERT(LeafOneHit, $countones(p3_hit_q) <= 1)
+  `BSP_ASSERT(LeafReusedUsed, (reused_q[p3_set] & ~used_q[p3_set]) == '0)
   `BSP_ASSERT(LeafFillOrSweep, !(fill_i && sweep_i))
   `BSP_ASSERT(LeafTouchAlone, touch_i |-> !fill_i && !sweep_i)
   `BSP_ASSERT(LeafCommitAfterRead, (fill_i || sweep_i) |-> p3_read_q)

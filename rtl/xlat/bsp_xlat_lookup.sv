@@ -238,7 +238,8 @@ module bsp_xlat_lookup
                       && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
       asking[s] = slot_state_q[s] == SL_WAITING && !slot_teardown_q[s];
       prompt[s] = slot_state_q[s] == SL_WAITING
-               && (slot_teardown_q[s] || (slot_q[s].client == client_t'(XC_MSIX) && msix_walker_any));
+               && (slot_teardown_q[s]
+                   || (slot_q[s].client == client_t'(XC_MSIX) && msix_walker_any));
       in_turn[s] = asking[s] && slot_q[s].func == turn_func_q;
       free_slot[s] = slot_state_q[s] == SL_FREE;
       if (asking[s]) asking_func[slot_q[s].func] = 1'b1;

@@ -370,6 +370,50 @@ module tb_xlat;
     if (rst_n && dut.u_lookup.u_leaf.fill_i) leaf_fills++;
   end
 
+  // Time each function's wait for a walker turn, and count the walks of other functions that
+  // start meanwhile, which must be at most one each
+  int turn_waits = 0;
+  int turn_wait_longest = 0;
+  int turn_ahead_most = 0;
+  int asking_since[NumFunc];
+  int walks_ahead[NumFunc][NumFunc];
+
+  initial for (int f = 0; f < NumFunc; f++) asking_since[f] = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int served;
+      served = (dut.u_lookup.take_turn && !dut.u_lookup.take_hold) ? int'(dut.u_lookup.turn_func_q)
+                                                                   : -1;
+      for (int f = 0; f < NumFunc; f++) begin
+        if (!dut.u_lookup.asking_func[f]) begin
+          asking_since[f] = -1;
+          continue;
+        end
+        if (asking_since[f] < 0) begin
+          asking_since[f] = cycle;
+          for (int g = 0; g < NumFunc; g++) walks_ahead[f][g] = 0;
+        end
+        if (dut.u_lookup.shared_start && int'(dut.u_lookup.p3_q.func) != f) begin
+          int g;
+          g = int'(dut.u_lookup.p3_q.func);
+          walks_ahead[f][g]++;
+          if (walks_ahead[f][g] > turn_ahead_most) turn_ahead_most = walks_ahead[f][g];
+          if (walks_ahead[f][g] > 1)
+            fail($sformatf("function %0d started %0d walks while function %0d waited", g,
+                           walks_ahead[f][g], f));
+        end
+        if (served == f) begin
+          turn_waits++;
+          if (cycle - asking_since[f] > turn_wait_longest)
+            turn_wait_longest = cycle - asking_since[f];
+          asking_since[f] = cycle;
+          for (int g = 0; g < NumFunc; g++) walks_ahead[f][g] = 0;
+        end
+      end
+    end
+  end
+
   // Trace of cache and invalidation events, written out when the table-change test fails
   string trace[$];
   bit trace_on = 1'b0;
@@ -852,6 +896,30 @@ module tb_xlat;
     if (odd + even != 16) fail($sformatf("%0d pointers cached", odd + even));
     if (odd == 0 || even == 0) fail("pointers take sets of one parity");
     if (shared != 0) fail($sformatf("%0d pointers share the set of their first leaf", shared));
+    forget_answers();
+  endtask
+
+  // A leaf used again and again, like a ring page, stays in a set that single-use leaves pass
+  // through. Pages k x 129 of the region share one set.
+  localparam logic [63:0] RegionHot = 64'h0000_0003_8000_0000;
+
+  task automatic test_reused_kept();
+    xlat_rsp_t got;
+    int walks;
+    set_root(10, new_table());
+    for (int k = 0; k <= 12; k++)
+      map(10, RegionHot + (64'(k * 129) << 12), 0, leaf_ppn(10, k), 1, 1);
+    for (int n = 0; n < 3; n++) lookup(n % 2, 10, RegionHot, 0, got);
+
+    // Pass twelve leaves through the set, using the hot page after every fourth
+    for (int k = 1; k <= 12; k++) begin
+      lookup(k % 2, 10, RegionHot + (64'(k * 129) << 12), 0, got);
+      if (k % 4 == 0) begin
+        walks = walk_count;
+        lookup(0, 10, RegionHot, 0, got);
+        if (walk_count != walks) fail($sformatf("hot page walked again after %0d fills", k));
+      end
+    end
     forget_answers();
   endtask
 
@@ -1374,6 +1442,9 @@ module tb_xlat;
     reads_before = walk_count;
     starts_before = walk_starts;
     bottom_before = bottom_starts;
+    turn_waits = 0;
+    turn_wait_longest = 0;
+    turn_ahead_most = 0;
 
     // Run every copy in its own process
     for (int f = first_func; f < NumFunc; f++) begin
@@ -1399,6 +1470,9 @@ module tb_xlat;
              walk_count - reads_before, real'(walk_count - reads_before) / real'(streams * pages));
     $display("  %0d walks, %0d of them from a cached bottom table", walk_starts - starts_before,
              bottom_starts - bottom_before);
+    $display("  %0d walker turns, longest wait %0d cycles, at most %0d walk of one other function",
+             turn_waits, turn_wait_longest, turn_ahead_most);
+    if (turn_waits == 0) fail("no function waited for a walker turn");
     walk_latency_min = saved_min;
     walk_latency_max = saved_max;
   endtask
@@ -1452,6 +1526,10 @@ module tb_xlat;
     $display("xlat: pointer sets");
     test_pointer_sets();
     finish_test("pointer_sets");
+
+    $display("xlat: leaves used again kept");
+    test_reused_kept();
+    finish_test("reused_kept");
 
     $display("xlat: cached lookup beside misses");
     test_hit_beside_misses();
