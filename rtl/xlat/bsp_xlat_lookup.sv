@@ -73,9 +73,12 @@ module bsp_xlat_lookup
   localparam walker_mask_t MsixWalkerMask = walker_mask_t'(1) << (NumWalker - 1);
   localparam int unsigned MsixSlot = NumLookupSlot - 1;
   localparam int unsigned OwedWaitW = 9;
+  localparam int unsigned NumStream = 4;
 
   typedef logic [NumLookupSlot-1:0] slot_mask_t;
   typedef logic [ClientW-1:0] client_t;
+  typedef logic [$clog2(NumStream)-1:0] stream_t;
+  typedef func_mask_t [NumStream-1:0] stream_mask_t;
 
   typedef enum logic [1:0] {
     OP_LOOKUP,
@@ -142,7 +145,7 @@ module bsp_xlat_lookup
   client_t client_pointer_q;
 
   // Slot rounds
-  func_mask_t owed_q, served_q, later_q;
+  stream_mask_t owed_q, served_q, later_q;
   logic [OwedWaitW-1:0] owed_wait_q;
 
   // Walker turns
@@ -167,7 +170,8 @@ module bsp_xlat_lookup
   logic take_turn, take_hold, turn_pipe, turn_busy, turn_ready, shared_ok;
   logic slot_allowed, grant, owed_retry, owed_timeout;
   func_t client_func;
-  func_mask_t owed_next, served_next, later_next;
+  stream_t client_stream, p3_stream;
+  stream_mask_t owed_next, served_next, later_next;
   walker_mask_t walker_usable;
   logic take_respond, take_sweep, take_fill, take_replay, take_client;
   client_t client_pick;
@@ -309,11 +313,15 @@ module bsp_xlat_lookup
     end
   end
 
-  // Give the picked client a free slot. While functions are owed a slot, only they are given one,
-  // and others' misses are retried. The last slot is kept for MSI-X lookups, which never wait for
-  // a round.
+  // Give the picked client a free slot. While requesters are owed a slot, only they are given
+  // one, and others' misses are retried. A requester is a function's reads or writes on the
+  // scheduler or queue client, so the data reads of a function cannot take the turns of its
+  // writes or its descriptor fetches. The last slot is kept for MSI-X lookups, which never wait
+  // for a round.
   assign client_func = req_i[client_pick].func;
-  assign slot_allowed = owed_q == '0 || owed_q[client_func];
+  assign client_stream = {client_pick == client_t'(XC_QUEUE), req_i[client_pick].write};
+  assign p3_stream = {p3_q.client == client_t'(XC_QUEUE), p3_q.write};
+  assign slot_allowed = owed_q == '0 || owed_q[client_stream][client_func];
 
   always_comb begin
     client_slot = free_index;
@@ -627,24 +635,26 @@ module bsp_xlat_lookup
     served_next = served_q;
     later_next = later_q;
 
-    // Clear the debt of a function given a slot
+    // Clear the debt of a requester given a slot
     if (grant) begin
-      owed_next[client_func] = 1'b0;
-      if (owed_q != '0) served_next[client_func] = 1'b1;
+      owed_next[client_stream][client_func] = 1'b0;
+      if (owed_q != '0) served_next[client_stream][client_func] = 1'b1;
     end
 
-    // Owe a slot to a function whose miss found none, or to the next round once served
+    // Owe a slot to a requester whose miss found none, or to the next round once served
     if (owed_retry) begin
-      if (served_next[p3_q.func]) later_next[p3_q.func] = 1'b1;
-      else owed_next[p3_q.func] = 1'b1;
+      if (served_next[p3_stream][p3_q.func]) later_next[p3_stream][p3_q.func] = 1'b1;
+      else owed_next[p3_stream][p3_q.func] = 1'b1;
     end
 
     // Drop functions in teardown, whose requests are discarded
-    owed_next  = owed_next & ~teardown_i;
-    later_next = later_next & ~teardown_i;
+    for (int unsigned r = 0; r < NumStream; r++) begin
+      owed_next[r]  = owed_next[r] & ~teardown_i;
+      later_next[r] = later_next[r] & ~teardown_i;
+    end
 
-    // End a round when every owed function was served, or when owed functions leave a free slot
-    // unclaimed for long, so a function that stops asking cannot hold the slots
+    // End a round when every owed requester was served, or when owed requesters leave a free
+    // slot unclaimed for long, so a requester that stops asking cannot hold the slots
     if (owed_next == '0 || owed_timeout) begin
       owed_next   = later_next;
       served_next = '0;
@@ -800,7 +810,7 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupMsixSlotKept,
               take_client && client_slot_any && client_pick != client_t'(XC_MSIX)
               |-> client_slot != lookup_slot_t'(MsixSlot))
-  `BSP_ASSERT(LookupRoundGrant, grant && owed_q != '0 |-> owed_q[client_func])
+  `BSP_ASSERT(LookupRoundGrant, grant && owed_q != '0 |-> owed_q[client_stream][client_func])
   `BSP_ASSERT(LookupOwedApart, (owed_q & later_q) == '0)
   `BSP_ASSERT(LookupSlotResponding,
               p3_q.valid && p3_q.kind == OP_RESPOND |-> slot_state_q[p3_q.slot] == SL_RESPONDING)
