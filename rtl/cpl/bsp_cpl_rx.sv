@@ -69,6 +69,7 @@ module bsp_cpl_rx
     logic fmt_ok;
     logic success;
     logic unsupported;
+    logic status_ok;
     logic poison;
     logic [6:0] lower_addr;
     logic [12:0] byte_count;
@@ -214,6 +215,7 @@ module bsp_cpl_rx
     s0_info.tag_ok = ({8'b0, s0_hdr.tag} < 16'(NumTag));
     s0_info.success = (s0_hdr.status == CPL_SC);
     s0_info.unsupported = (s0_hdr.status == CPL_UR) || (s0_hdr.status == CPL_CRS);
+    s0_info.status_ok = s0_info.success || s0_info.unsupported || (s0_hdr.status == CPL_CA);
     s0_info.fmt_ok = (s0_hdr.dw0.kind == TypeCpl)
                      && (!s0_info.success || s0_hdr.dw0.fmt == FmtData3);
     s0_info.poison = s0_hdr.dw0.ep;
@@ -265,7 +267,7 @@ module bsp_cpl_rx
     if (s1_info_q.success) begin
       accept = known && func_ok && s1_info_q.fmt_ok && la_ok && bc_ok;
     end else begin
-      accept = known && func_ok && s1_info_q.fmt_ok;
+      accept = known && func_ok && s1_info_q.fmt_ok && s1_info_q.status_ok;
     end
 
     teardown = func_teardown_i[s1_state_q.fixed.func] && (s1_state_q.fixed.tclass == TC_DATA);
@@ -497,6 +499,9 @@ module bsp_cpl_rx
       RxLinesPerTag,
       s2_valid_q && s2_q.store && s2_q.tclass == TC_DATA |-> s2_q.nlines <= LineCntW'(LinesPerTag))
   `BSP_ASSERT(RxSweepNoClash, sweep_valid_i |-> !event_busy_o)
+  `BSP_ASSERT(RxReservedUnexpected,
+              s1_valid_q && s1_sop_q && !s1_info_q.status_ok |-> !accept
+              && fault_kind == FK_CPL_UNEXPECTED)
   `BSP_ASSERT_KNOWN(RxWalkValidKnown, walk_cpl_valid_o)
   `BSP_ASSERT_KNOWN(RxFetchValidKnown, fetch_cpl_valid_o)
   `BSP_ASSERT_KNOWN(RxFaultValidKnown, fault_valid_o)

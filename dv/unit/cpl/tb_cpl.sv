@@ -158,6 +158,7 @@ module tb_cpl;
   bit slot_either[int];
   int teardown_drops = 0;
   int fault_count[16];
+  int unexpected_func[$];
   longint aperture_addr[$];
   int lines_out = 0;
   int tags_out[NumFunc];
@@ -200,6 +201,9 @@ module tb_cpl;
     if (rst_ni) begin
       for (int p = 0; p < 2; p++) begin
         if (fault_valid_o[p]) fault_count[fault_o[p].kind]++;
+        if (fault_valid_o[p] && fault_o[p].kind == FK_CPL_UNEXPECTED) begin
+          unexpected_func.push_back(int'(fault_o[p].func));
+        end
         if (fault_valid_o[p] && fault_o[p].kind == FK_APERTURE) begin
           aperture_addr.push_back(longint'(fault_o[p].addr));
         end
@@ -1094,6 +1098,82 @@ module tb_cpl;
             ));
     end
     check("cpl_unexpected", 1'b1);
+
+    // Reserved completion status codes are unexpected and leave the read waiting
+    $display("Test: reserved completion status");
+    base_faults = fault_count;
+    unexpected_func.delete();
+    begin
+      int reserved[4] = '{3, 5, 6, 7};
+      int data_tag, fetch_tag, fetch_id;
+      req_t r;
+      tlp_t t;
+      fetch_id = FetchIds - 1;
+      data_read(fn(9), 64'h5100_0040, 200, dev_next, SEND_NONE, ST_OK);
+      data_tag = int'(rd_issue_i.tag);
+      dev_next += 1024;
+      r = '{
+          tclass: TC_FETCH,
+          func: fn(10),
+          qnum: 3,
+          owner: fetch_id,
+          host: 64'h5100_2000,
+          dev_off: 0,
+          len: 128,
+          epoch: 0,
+          outcome: ST_OK
+      };
+      issue(TC_FETCH, r.func, r.qnum, fetch_id, r.host, 0, r.len, 0, fetch_tag);
+      reqs[fetch_tag] = r;
+
+      // Send each reserved code to both reads, once without data and once with
+      foreach (reserved[i]) begin
+        t = '{
+            tag: data_tag,
+            func: fn(9),
+            status: reserved[i],
+            poison: 1'b0,
+            has_data: i[0],
+            addr: 64'h5100_0040,
+            bytes: i[0] ? 64 : 0,
+            byte_count: 200
+        };
+        tlp_queue[data_tag].push_back(t);
+        t.tag = fetch_tag;
+        t.func = fn(10);
+        t.addr = r.host;
+        t.byte_count = r.len;
+        tlp_queue[fetch_tag].push_back(t);
+      end
+      send_tags.push_back(data_tag);
+      send_tags.push_back(fetch_tag);
+      wait_sent();
+      if (!dut.u_tags.flags_q[data_tag].busy || !dut.u_tags.flags_q[fetch_tag].busy)
+        error("a reserved status ended its read");
+      if (fetch_done.exists(fetch_id)) error("fetch answered by a reserved status");
+
+      // Complete both reads normally
+      plan_completions(data_tag, reqs[data_tag], SEND_NORMAL);
+      plan_completions(fetch_tag, r, SEND_NORMAL);
+      wait_idle(5000);
+      if (!fetch_done.exists(fetch_id) || fetch_err[fetch_id]) error("fetch did not complete");
+    end
+    if (faults(FK_CPL_UNEXPECTED) - base_faults[FK_CPL_UNEXPECTED] != 8) begin
+      error($sformatf("%0d unexpected faults, expected 8",
+                      faults(FK_CPL_UNEXPECTED) - base_faults[FK_CPL_UNEXPECTED]));
+    end
+    if (faults(FK_CPL_CA) != base_faults[FK_CPL_CA]) error("reserved status taken as CA");
+    if (faults(FK_CPL_UR) != base_faults[FK_CPL_UR]) error("reserved status taken as UR");
+    foreach (unexpected_func[i]) begin
+      if (unexpected_func[i] != fn(9) && unexpected_func[i] != fn(10))
+        error($sformatf("unexpected fault names function %0d", unexpected_func[i]));
+    end
+    check("cpl_reserved_status", 1'b1);
+    fetch_done.delete();
+    fetch_err.delete();
+    fetch_seen.delete();
+    fetch_status.delete();
+    foreach (reqs[t]) if (reqs[t].tclass != TC_DATA) reqs.delete(t);
 
     // Aperture and AXI errors
     $display("Test: aperture and AXI errors");
