@@ -83,7 +83,6 @@ module bsp_wr
     job_t job;
     logic failed;
     logic dropped;
-    logic cut;
     logic [BeatCountW-1:0] in_beats;
     logic [BeatCountW-1:0] first_beats;
     logic [5:0] shift;
@@ -208,7 +207,6 @@ module bsp_wr
       chk_job_q.job <= sum_job_q;
       chk_job_q.failed <= (sum_end_q > (DevAddrW + 2)'(sum_size_q));
       chk_job_q.dropped <= 1'b0;
-      chk_job_q.cut <= 1'b0;
       chk_job_q.in_beats <= in_beats;
       chk_job_q.first_beats <= first_beats;
       chk_job_q.shift <= sum_axi_addr_q[5:0] - sum_job_q.host_addr[5:0];
@@ -229,6 +227,7 @@ module bsp_wr
   logic rd_fifo_ready;
   logic chk_take;
   logic ar_live, ar_cut, ar_fire, ar_last, ar_done;
+  logic rd_push, end_ready;
   read_job_t ar_out;
   logic [FlightW-1:0] flight_q;
   logic emit_pop;
@@ -249,16 +248,16 @@ module bsp_wr
   assign ar_last = !ar_split_q || ar_second_q;
   assign ar_done = ar_busy_q && (ar_job_q.failed || ar_cut || (ar_fire && ar_last));
 
-  // Drop a request cut before its first burst, and read only the first burst of one cut between
-  // its two bursts
+  // Drop a request cut before its first burst
   always_comb begin
     ar_out = ar_job_q;
     if (ar_cut && !ar_second_q) ar_out.dropped = 1'b1;
-    if (ar_cut && ar_second_q) begin
-      ar_out.cut = 1'b1;
-      ar_out.in_beats = ar_job_q.first_beats;
-    end
   end
+
+  // Pass a request to the read stage when its first burst is taken, so the read data of that
+  // burst is accepted while the second address waits for the subordinate. A request that issues
+  // nothing passes when it leaves the address stage.
+  assign rd_push = ar_busy_q && !ar_second_q && (ar_fire || ar_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,12 +312,32 @@ module bsp_wr
       .clk_i,
       .rst_ni,
       .clear_i    (1'b0),
-      .in_valid_i (ar_done),
+      .in_valid_i (rd_push),
       .in_ready_o (rd_fifo_ready),
       .in_data_i  (ar_out),
       .out_valid_o(rd_valid),
       .out_ready_i(rd_pop),
       .out_data_o (rd_job),
+      .count_o    ()
+  );
+
+  // Record how each request left the address stage, in the same order. A set bit means teardown
+  // cut the second burst, so only the first burst's data comes.
+  logic end_valid, end_cut;
+
+  bsp_fifo #(
+      .Width(1),
+      .Depth(QueueDepth)
+  ) u_end_fifo (
+      .clk_i,
+      .rst_ni,
+      .clear_i    (1'b0),
+      .in_valid_i (ar_done),
+      .in_ready_o (end_ready),
+      .in_data_i  (ar_cut && ar_second_q),
+      .out_valid_o(end_valid),
+      .out_ready_i(rd_pop),
+      .out_data_o (end_cut),
       .count_o    ()
   );
 
@@ -338,11 +357,16 @@ module bsp_wr
   logic [BeatCountW-1:0] in_count_next, out_count_next;
   logic rd_err_now;
   logic rd_unread;
+  logic rd_cut;
+  logic [BeatCountW-1:0] rd_in_beats;
 
+  // Expect every beat until the second burst is known to be cut
   assign rd_unread = rd_job.failed || rd_job.dropped;
-  assign flush = rd_valid && !rd_unread && (in_count_q == rd_job.in_beats)
+  assign rd_cut = end_valid && end_cut;
+  assign rd_in_beats = rd_cut ? rd_job.first_beats : rd_job.in_beats;
+  assign flush = rd_valid && !rd_unread && (in_count_q == rd_in_beats)
                  && (out_count_q != rd_job.job.out_beats);
-  assign axi_rready_o = rd_valid && !rd_unread && (in_count_q != rd_job.in_beats);
+  assign axi_rready_o = rd_valid && !rd_unread && (in_count_q != rd_in_beats);
   assign beat_in = axi_rvalid_i && axi_rready_o;
   assign window = {(flush ? data_t'('0) : axi_rdata_i), prev_q};
   assign stage_wdata = rd_job.direct ? axi_rdata_i : data_t'(window >> {rd_job.shift, 3'b000});
@@ -353,13 +377,13 @@ module bsp_wr
   assign in_count_next = in_count_q + BeatCountW'(beat_in);
   assign out_count_next = out_count_q + BeatCountW'(stage_write);
   assign rd_err_now = rd_err_q || (beat_in && axi_rresp_i[1]);
-  assign rd_done = rd_valid && emit_fifo_ready
-                   && (rd_unread || ((in_count_next == rd_job.in_beats)
+  assign rd_done = rd_valid && end_valid && emit_fifo_ready
+                   && (rd_unread || ((in_count_next == rd_in_beats)
                                          && (out_count_next == rd_job.job.out_beats)));
   assign rd_pop = rd_done;
   always_comb begin
     if (rd_job.failed) rd_status = ST_APERTURE;
-    else if (rd_job.dropped || rd_job.cut) rd_status = ST_GATE_DROP;
+    else if (rd_job.dropped || rd_cut) rd_status = ST_GATE_DROP;
     else if (rd_err_now) rd_status = ST_AXI_ERR;
     else rd_status = ST_OK;
   end
@@ -655,7 +679,10 @@ module bsp_wr
   `BSP_ASSERT(NoReadInTeardown,
               axi_arvalid_o && !ar_shown_q |-> !func_teardown_i[ar_job_q.job.func])
   `BSP_ASSERT(ArShownHeld, ar_shown_q |-> axi_arvalid_o)
-  `BSP_ASSERT(ArDoneHasRoom, ar_done |-> rd_fifo_ready)
+  `BSP_ASSERT(RdPushHasRoom, rd_push |-> rd_fifo_ready)
+  `BSP_ASSERT(ArDoneHasRoom, ar_done |-> end_ready)
+  `BSP_ASSERT(UnresolvedIsInAr, rd_valid && !end_valid |-> ar_busy_q && ar_second_q)
+  `BSP_ASSERT(EndFollowsRead, end_valid |-> rd_valid)
   `BSP_ASSERT(RdDoneHasRoom, rd_valid |-> emit_fifo_ready)
   `BSP_ASSERT_KNOWN(HdrValidKnown, wr_hdr_valid_o)
   `BSP_ASSERT_KNOWN(DataValidKnown, wr_data_valid_o)
