@@ -124,6 +124,8 @@ module bsp_cpl_drain
   logic retire_done_valid;
   req_done_t retire_done;
   func_t retire_done_func;
+  seq_t resp_seq, ended_seq, flushed_seq, issued_seq, aw_seq;
+  logic ended_valid, flushed_valid, issued_valid, aw_early;
 
   // Pop a read only when every queue it may enter has room. A function can enter teardown while
   // its read is being shaped, so a live read also needs room in the purge queue.
@@ -258,6 +260,7 @@ module bsp_cpl_drain
     first_burst = (7'(p4_q.nbeats) <= p4_q.to_page) ? p4_q.nbeats : BeatCountW'(p4_q.to_page);
 
     job_d = '{
+        seq: resp_seq,
         tag: p4_q.entry.tag,
         func: p4_q.entry.func,
         slot: p4_q.info.slot,
@@ -282,6 +285,7 @@ module bsp_cpl_drain
     end
 
     aw_d = '{
+        seq: resp_seq,
         func: p4_q.entry.func,
         line_addr: p4_q.addr[DevAddrW-1:6],
         next_page: p4_q.next_page,
@@ -335,6 +339,14 @@ module bsp_cpl_drain
       .start_dropped_o(start_dropped),
       .sent_valid_o   (sent_valid),
       .sent_o         (sent),
+      .ended_valid_o  (ended_valid),
+      .ended_seq_o    (ended_seq),
+      .flushed_valid_o(flushed_valid),
+      .flushed_seq_o  (flushed_seq),
+      .issued_valid_o (issued_valid),
+      .issued_seq_o   (issued_seq),
+      .aw_seq_o       (aw_seq),
+      .aw_early_i     (aw_early),
       .list_block_i   (purge_fire),
       .list_read_o,
       .list_tag_o,
@@ -366,9 +378,19 @@ module bsp_cpl_drain
   bsp_cpl_retire u_retire (
       .clk_i,
       .rst_ni,
+      .func_teardown_i,
       .resp_push_i    (resp_push),
       .resp_i         (resp_d),
+      .resp_seq_o     (resp_seq),
       .resp_count_o   (resp_count),
+      .ended_valid_i  (ended_valid),
+      .ended_seq_i    (ended_seq),
+      .flushed_valid_i(flushed_valid),
+      .flushed_seq_i  (flushed_seq),
+      .issued_valid_i (issued_valid),
+      .issued_seq_i   (issued_seq),
+      .aw_seq_i       (aw_seq),
+      .aw_early_o     (aw_early),
       .start_i        (start),
       .start_dropped_i(start_dropped),
       .sent_valid_i   (sent_valid),

@@ -31,6 +31,16 @@ module bsp_cpl_move
     output logic       sent_valid_o,
     output logic [1:0] sent_o,
 
+    // Job progress by response place
+    output logic ended_valid_o,
+    output seq_t ended_seq_o,
+    output logic flushed_valid_o,
+    output seq_t flushed_seq_o,
+    output logic issued_valid_o,
+    output seq_t issued_seq_o,
+    output seq_t aw_seq_o,
+    input  logic aw_early_i,
+
     // Line buffer
     input  logic                   list_block_i,
     output logic                   list_read_o,
@@ -68,9 +78,11 @@ module bsp_cpl_move
   localparam int unsigned BurstDepth = 16;
   localparam int unsigned JobPtrW = $clog2(JobDepth);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned OwedW = $clog2(MaxReqBeats + 1);
   localparam logic [AxiIdW-1:0] WriteId = '0;
 
   typedef struct packed {
+    seq_t seq;
     tag_t tag;
     func_t func;
     logic quar;
@@ -112,10 +124,13 @@ module bsp_cpl_move
 
   // Items
   logic [ItemW-1:0] item_q;
-  logic live, r_fire;
+  logic live, r_fire, start_hold;
   item_t r_item;
-  logic b_valid_q, b_go, b_ok, credit_ok;
+  logic b_valid_q, b_go, b_ok, b_flush, credit_ok;
   item_t b_q;
+  logic [MaxReqBeats-1:0] owed_last_q;
+  logic [OwedW-1:0] owed_count_q;
+  logic owed_push, owed_pop;
   logic d_valid_q;
   beat_item_t d_q;
   logic e_valid_q;
@@ -123,6 +138,7 @@ module bsp_cpl_move
   data_t e_data_q, prev_q;
   logic end_valid_q;
   job_end_t end_q;
+  seq_t end_seq_q;
 
   // Address and data queues
   logic aw_ready, aw_valid, aw_pop;
@@ -203,6 +219,7 @@ module bsp_cpl_move
     first_beat = (beat == '0);
     last_beat = (beat == job.nbeats - 1'b1);
     r_item = '{
+        seq: job.seq,
         tag: job.tag,
         func: job.func,
         quar: job.quar,
@@ -218,7 +235,10 @@ module bsp_cpl_move
     };
   end
 
-  assign r_fire = live && (!b_valid_q || b_go) && !list_block_i;
+  // Start no job while beats owed by a flushed one are still to enter the W queue, so the owed
+  // beats are always those of the last job started
+  assign start_hold = (item_q == '0) && ((owed_count_q != '0) || b_flush);
+  assign r_fire = live && (!b_valid_q || b_go) && !list_block_i && !start_hold;
   assign job_pop = skip || (r_fire && r_item.job_last);
   assign start_o = skip || (r_fire && item_q == '0);
   assign start_dropped_o = skip;
@@ -231,12 +251,15 @@ module bsp_cpl_move
     else if (r_fire) item_q <= r_item.job_last ? '0 : item_q + 1'b1;
   end
 
-  // Read the line when the W queue has room
-  assign credit_ok = (32'(w_count) + 32'(d_valid_q) + 32'(e_valid_q) < WDepth);
-  assign b_ok = b_valid_q && credit_ok && !(b_q.job_last && end_block_i);
-  assign read_req_o = b_ok && b_q.read;
+  // Read the line when the W queue has room. An item of a function in teardown frees its line
+  // without reading it or waiting for room, because other functions' beats ahead of it in the W
+  // queue can wait on the subordinate for any time. Its beat is owed as a beat with no strobe.
+  assign credit_ok = (32'(w_count) + 32'(d_valid_q) + 32'(e_valid_q) + 32'(owed_count_q) < WDepth);
+  assign b_flush = b_valid_q && func_teardown_i[b_q.func];
+  assign b_ok = b_valid_q && (credit_ok || b_flush) && !(b_q.job_last && end_block_i);
+  assign read_req_o = b_ok && b_q.read && !b_flush;
   assign read_line_o = list_line_i;
-  assign b_go = b_ok && (!b_q.read || read_grant_i);
+  assign b_go = b_ok && (!b_q.read || b_flush || read_grant_i);
   assign free_o = b_go && b_q.has_line;
   assign free_line_o = list_line_i;
 
@@ -249,7 +272,7 @@ module bsp_cpl_move
     end else begin
       if (r_fire) b_valid_q <= 1'b1;
       else if (b_go) b_valid_q <= 1'b0;
-      d_valid_q   <= b_go;
+      d_valid_q   <= b_go && !b_flush;
       e_valid_q   <= d_valid_q;
       end_valid_q <= b_go && b_q.job_last;
     end
@@ -267,20 +290,45 @@ module bsp_cpl_move
     if (e_valid_q) prev_q <= e_data_q;
     if (b_go && b_q.job_last) begin
       end_q <= '{tag: b_q.tag, func: b_q.func, quar: b_q.quar, lines: b_q.charged};
+      end_seq_q <= b_q.seq;
     end
   end
 
   assign end_valid_o = end_valid_q;
   assign end_o = end_q;
+  assign ended_valid_o = end_valid_q;
+  assign ended_seq_o = end_seq_q;
+  assign flushed_valid_o = b_go && b_flush;
+  assign flushed_seq_o = b_q.seq;
+
+  // Queue the owed beats in order. They enter the W queue once the beats already read have.
+  assign owed_push = b_go && b_flush && b_q.out;
+  assign owed_pop = (owed_count_q != '0) && !d_valid_q && !e_valid_q && w_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_last_q  <= '0;
+      owed_count_q <= '0;
+    end else begin
+      logic [MaxReqBeats-1:0] last;
+      logic [OwedW-1:0] count;
+      last  = owed_pop ? (owed_last_q >> 1) : owed_last_q;
+      count = owed_count_q - OwedW'(owed_pop);
+      if (owed_push) last[count] = b_q.wlast;
+      owed_last_q  <= last;
+      owed_count_q <= count + OwedW'(owed_push);
+    end
+  end
 
   // Rotate to device alignment
   always_comb begin
     w_d.data = (e_q.shift == '0) ? e_data_q : DataW'({e_data_q, prev_q} >> (8 * e_q.shift));
     w_d.strb = ({DataBytes{1'b1}} << e_q.lo) & ({DataBytes{1'b1}} >> (7'd64 - e_q.hi));
     w_d.last = e_q.wlast;
+    if (owed_pop) w_d = '{data: '0, strb: '0, last: owed_last_q[0]};
   end
 
-  assign w_in = e_valid_q && e_q.out;
+  assign w_in = (e_valid_q && e_q.out) || owed_pop;
 
   bsp_fifo #(
       .Width($bits(w_beat_t)),
@@ -357,10 +405,12 @@ module bsp_cpl_move
       .count_o    ()
   );
 
-  // Present no burst whose function is in teardown. A burst once presented stays until taken,
-  // as AXI requires, so the check is made only before its first cycle.
+  // Present no burst whose function is in teardown or whose job has retired. A burst once
+  // presented stays until taken, as AXI requires, so the check is made only before its first
+  // cycle.
   assign aw_live = aw_valid && aw_drop_valid && !aw_drop;
-  assign aw_cut = aw_live && !aw_shown_q && func_teardown_i[aw_head.func];
+  assign aw_seq_o = aw_head.seq;
+  assign aw_cut = aw_live && !aw_shown_q && (func_teardown_i[aw_head.func] || aw_early_i);
   assign aw_last = aw_second_q || aw_head.second_burst == '0;
   assign axi_awvalid_o = aw_live && !aw_cut;
   assign aw_fire = axi_awvalid_o && axi_awready_i;
@@ -389,9 +439,11 @@ module bsp_cpl_move
     end
   end
 
-  // Report the bursts sent when the address entry leaves
+  // Report the bursts sent when the address entry leaves, and each burst when first presented
   assign sent_valid_o = aw_pop;
   assign sent_o = 2'(aw_sent_q) + 2'(aw_fire);
+  assign issued_valid_o = axi_awvalid_o && !aw_shown_q;
+  assign issued_seq_o = aw_head.seq;
 
 `ifndef SYNTHESIS
   // Pair W bursts with AW lengths in order. The subordinate may take a whole W burst before its
@@ -460,6 +512,10 @@ module bsp_cpl_move
   `BSP_ASSERT(DropNotStarted, skip |-> item_q == '0)
   `BSP_ASSERT(DropTakeValid, drop_take_i |-> drop_valid_o)
   `BSP_ASSERT(CommittedLive, item_q != '0 |-> job_valid && !job_dropped)
+  `BSP_ASSERT(OwedInRange, 32'(owed_count_q) <= MaxReqBeats)
+  `BSP_ASSERT(OwedLastJob, owed_count_q != '0 |-> !(b_go && !b_flush))
+  `BSP_ASSERT(OwedBeforeStart, start_o && !skip |-> owed_count_q == '0)
+  `BSP_ASSERT(FlushNoRead, b_flush |-> !read_req_o)
   `BSP_ASSERT_KNOWN(AwValidKnown, axi_awvalid_o)
   `BSP_ASSERT_KNOWN(WValidKnown, axi_wvalid_o)
 `endif

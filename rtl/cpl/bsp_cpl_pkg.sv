@@ -21,6 +21,10 @@ package bsp_cpl_pkg;
   localparam int unsigned AwDepth = 4;
   localparam int unsigned RespDepth = 32;
   localparam int unsigned PurgeDepth = 8;
+  localparam int unsigned SeqW = $clog2(RespDepth);
+
+  // Place of a job in the response queue
+  typedef logic [SeqW-1:0] seq_t;
 
   // Data tags numbered from zero, for tables that hold only data reads
   typedef logic [DataIndexW-1:0] data_index_t;
@@ -117,6 +121,7 @@ package bsp_cpl_pkg;
 
   // Drain job, one data read
   typedef struct packed {
+    seq_t seq;
     tag_t tag;
     func_t func;
     slot_t slot;
@@ -137,6 +142,7 @@ package bsp_cpl_pkg;
 
   // Write address of a job, one or two bursts
   typedef struct packed {
+    seq_t                  seq;
     func_t                 func;
     logic [DevAddrW-1:6]   line_addr;
     logic [DevAddrW-1:12]  next_page;

@@ -169,6 +169,7 @@ module tb_cpl;
   int aw_presented[NumFunc];
   int next_slot = 0;
   int w_beats = 0;
+  int zero_beats = 0;
   int fetch_seen[int][$];
   bit walk_done[int];
   bit walk_err[int];
@@ -560,7 +561,10 @@ module tb_cpl;
   logic aw_open_q = 1'b0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && axi_awvalid_o && !aw_open_q) aw_presented[aw_func(axi_awaddr_o)]++;
+    if (rst_ni && axi_awvalid_o && !aw_open_q) begin
+      aw_presented[aw_func(axi_awaddr_o)]++;
+      if (func_teardown_i[aw_func(axi_awaddr_o)]) error("write address presented in teardown");
+    end
     aw_open_q <= rst_ni && axi_awvalid_o && !axi_awready_i;
   end
 
@@ -576,6 +580,7 @@ module tb_cpl;
       @(posedge clk_i);
       if (axi_wvalid_o && axi_wready_i) begin
         w_beats++;
+        if (axi_wstrb_o == '0) zero_beats++;
         if (!active) begin
           burst  = aw_queue.pop_front();
           active = 1'b1;
@@ -636,15 +641,13 @@ module tb_cpl;
       done_count++;
       if (!slot_busy.exists(slot)) error($sformatf("h2d_done for idle slot %0d", slot));
       else begin
-        // A read that may be dropped by teardown either lands whole or writes nothing
+        // A read dropped by teardown writes only bursts presented before the teardown, and
+        // every byte it writes was checked as it arrived
         if (slot_either.exists(slot) && h2d_done_o.status == ST_GATE_DROP) begin
           teardown_drops++;
           for (int j = 0; j < slot_len[slot]; j++) begin
-            if (written.exists(slot_dev_lo[slot] + j)) begin
-              error($sformatf("slot %0d dropped after writing", slot));
-              break;
-            end
             allowed.delete(slot_dev_lo[slot] + j);
+            written.delete(slot_dev_lo[slot] + j);
           end
           slot_expect[slot] = ST_GATE_DROP;
           slot_either.delete(slot);
@@ -1708,6 +1711,116 @@ module tb_cpl;
       if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
     end
     check("cpl_teardown_address_waiting", func_busy_o == '0);
+
+    // Teardown frees the lines of a job whose address was taken while its beats wait behind
+    // another function's beats on a stalled W channel
+    $display("Test: teardown flushes a job behind stalled write data");
+    begin
+      int victim, other, slot, presented, held, cycles, zero_before, writes_before;
+      longint dev_off;
+      victim = fn(29);
+      other = fn(30);
+      aw_ready_pct = 100;
+      w_ready_pct = 0;
+      rc_gap_pct = 0;
+      zero_before = zero_beats;
+      presented = aw_presented[victim];
+      for (int i = 0; i < 2; i++) begin
+        dev_off  = (dev_next + 63) & ~64'h3f;
+        dev_next = dev_off + 1024;
+        data_read(other, 64'h3500_0000 + 64 * i, 64, dev_off, SEND_NORMAL, ST_OK);
+      end
+      wait_sent();
+      slot = next_slot;
+      slot_either[slot] = 1'b1;
+      dev_off  = (dev_next + 63) & ~64'h3f;
+      dev_next = dev_off + 1024;
+      data_read(victim, 64'h3500_1000, 512, dev_off, SEND_NORMAL, ST_OK);
+      wait_sent();
+      repeat (20) @(posedge clk_i);
+      held = lines_issued[victim] - lines_released[victim];
+      $display("  %0d lines of the function held, %0d of its addresses presented", held,
+               aw_presented[victim] - presented);
+      if (held == 0 || aw_presented[victim] == presented)
+        error("job of the function not waiting with its address taken");
+      writes_before = w_beats;
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      cycles = 0;
+      while (lines_released[victim] != lines_issued[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  lines of the function free %0d cycles after teardown, with W stalled", cycles);
+      if (cycles > 40) error("lines of the function held behind another function's beats");
+      if (!func_busy_o[victim]) error("function idle before the response of its burst");
+      if (w_beats != writes_before) error("W channel moved while stalled");
+      #0.1;
+      w_ready_pct = 100;
+      wait_idle(5000);
+      func_teardown_i[victim] = 1'b0;
+      $display("  %0d beats without strobes", zero_beats - zero_before);
+      if (zero_beats == zero_before) error("no beat without strobes for the flushed lines");
+      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
+      slot_either.delete();
+      rc_gap_pct = 6;
+    end
+    check("cpl_teardown_flush_stalled_w", func_busy_o == '0);
+
+    // A job whose address never left retires at once in teardown, although the write response
+    // of another function's earlier job is stalled
+    $display("Test: teardown retires a job behind another function's stalled address");
+    begin
+      int victim, other, slot, presented, held, cycles, writes_before;
+      longint dev_off;
+      victim = fn(31);
+      other = fn(32);
+      aw_ready_pct = 0;
+      w_ready_pct = 0;
+      rc_gap_pct = 0;
+      presented = aw_presented[victim];
+      dev_off = (dev_next + 63) & ~64'h3f;
+      dev_next = dev_off + 1024;
+      data_read(other, 64'h3600_0000, 64, dev_off, SEND_NORMAL, ST_OK);
+      while (!(axi_awvalid_o && aw_func(axi_awaddr_o) == other)) @(posedge clk_i);
+      slot = next_slot;
+      slot_either[slot] = 1'b1;
+      dev_off  = dev_next + 17;
+      dev_next = dev_off + 1024;
+      data_read(victim, 64'h3600_1000, 512, dev_off, SEND_NORMAL, ST_OK);
+      wait_sent();
+      repeat (20) @(posedge clk_i);
+      held = lines_issued[victim] - lines_released[victim];
+      $display("  %0d lines of the function held", held);
+      if (held == 0 || !dut.u_drain.u_move.aw_drop_valid)
+        error("job of the function not started behind the other address");
+      writes_before = w_beats;
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      cycles = 0;
+      while (func_busy_o[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  function idle %0d cycles after teardown, with AW and W stalled", cycles);
+      if (cycles > 60) error("teardown waited for another function's write");
+      if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
+      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
+      if (w_beats != writes_before) error("W channel moved while stalled");
+
+      // End the teardown first, so only the retired job keeps its address back
+      #0.1;
+      func_teardown_i[victim] = 1'b0;
+      repeat (5) @(posedge clk_i);
+      #0.1;
+      aw_ready_pct = 100;
+      w_ready_pct  = 100;
+      wait_idle(5000);
+      if (aw_presented[victim] != presented) error("address of a retired job sent");
+      slot_either.delete();
+      rc_gap_pct = 6;
+    end
+    check("cpl_teardown_retire_behind_address", func_busy_o == '0);
 
     // A table read is counted against no function
     $display("Test: table read holds no function");
