@@ -57,7 +57,7 @@ module bsp_cpl_retire
   resp_entry_t resp_q[RespDepth];
   seq_t head_q, tail_q;
   logic [CountW-1:0] count_q;
-  logic [RespDepth-1:0] valid_q, ended_q, flushed_q, issued_q, early_q;
+  logic [RespDepth-1:0] valid_q, ended_q, flushed_q, issued_q, early_q, head_mask;
   logic [RespDepth-1:0] candidate, candidate_q, fire_set;
   logic early_fire, head_silent;
   seq_t early_seq;
@@ -123,14 +123,16 @@ module bsp_cpl_retire
     if (resp_push_i) resp_q[tail_q] <= resp_i;
   end
 
-  // Retire a torn-down function's job out of order once its items have ended and none of its
-  // bursts was presented, so the function never waits for other functions' write responses. Its
-  // entry stays in place to keep the response order and later leaves without a done. A function
-  // stays in teardown until this done, so the candidates are registered to shorten the path.
+  // Retire a torn-down function's job out of order once its items have ended, so the function
+  // never waits for writes ahead of its own on AXI. Only a job at the head whose burst was
+  // presented waits for its response, because the subordinate alone holds it. A retired entry
+  // stays in place to keep the response order, takes the response of any burst presented and
+  // later leaves without a done. A function stays in teardown until this done, so the
+  // candidates are registered to shorten the path.
   always_comb begin
     for (int s = 0; s < RespDepth; s++) begin
-      candidate[s] = valid_q[s] && ended_q[s] && !issued_q[s] && !early_q[s]
-                     && func_teardown_i[resp_q[s].func];
+      candidate[s] = valid_q[s] && ended_q[s] && !early_q[s] && func_teardown_i[resp_q[s].func]
+                     && !(issued_q[s] && SeqW'(s) == head_q);
     end
   end
 
@@ -139,7 +141,8 @@ module bsp_cpl_retire
     else candidate_q <= candidate;
   end
 
-  assign fire_set = candidate_q & valid_q & ended_q & ~issued_q & ~early_q;
+  assign head_mask = RespDepth'(1) << head_q;
+  assign fire_set = candidate_q & valid_q & ~early_q & ~(issued_q & head_mask);
 
   always_comb begin
     early_seq = '0;
@@ -271,8 +274,6 @@ module bsp_cpl_retire
   `BSP_ASSERT(IssuedInQueue, issued_valid_i |-> valid_q[issued_seq_i])
   `BSP_ASSERT(EarlyNeverIssued, issued_valid_i |-> !early_q[issued_seq_i])
   `BSP_ASSERT(EarlyOnlyTeardown, early_fire |-> func_teardown_i[early_func])
-  `BSP_ASSERT(EarlyNoResponse, b_take |-> !early_q[head_q])
-  `BSP_ASSERT(EarlySentNone, sent_pop && early_q[head_q] |-> sent == '0)
   `BSP_ASSERT(DroppedNeverEnded, head_valid && start_dropped |-> !ended_q[head_q])
   `BSP_ASSERT(StartNoOverflow, start_i |-> start_ready)
   `BSP_ASSERT(SentNoOverflow, sent_valid_i |-> sent_ready)

@@ -170,6 +170,8 @@ module tb_cpl;
   int next_slot = 0;
   int w_beats = 0;
   int zero_beats = 0;
+  longint dropped_lo[$];
+  int dropped_len[$];
   int fetch_seen[int][$];
   bit walk_done[int];
   bit walk_err[int];
@@ -641,14 +643,12 @@ module tb_cpl;
       done_count++;
       if (!slot_busy.exists(slot)) error($sformatf("h2d_done for idle slot %0d", slot));
       else begin
-        // A read dropped by teardown writes only bursts presented before the teardown, and
-        // every byte it writes was checked as it arrived
+        // A read dropped by teardown writes only bursts presented before the teardown, and may
+        // retire before they land, so its bytes stay allowed until the write side is empty
         if (slot_either.exists(slot) && h2d_done_o.status == ST_GATE_DROP) begin
           teardown_drops++;
-          for (int j = 0; j < slot_len[slot]; j++) begin
-            allowed.delete(slot_dev_lo[slot] + j);
-            written.delete(slot_dev_lo[slot] + j);
-          end
+          dropped_lo.push_back(slot_dev_lo[slot]);
+          dropped_len.push_back(slot_len[slot]);
           slot_expect[slot] = ST_GATE_DROP;
           slot_either.delete(slot);
         end
@@ -744,13 +744,26 @@ module tb_cpl;
   task automatic wait_idle(int limit);
     int cycles;
     cycles = 0;
-    while ((send_tags.size() != 0 || slot_busy.size() != 0 || func_busy_o != '0)
+    while ((send_tags.size() != 0 || slot_busy.size() != 0 || func_busy_o != '0
+            || dut.u_drain.u_retire.count_q != '0 || b_queue.size() != 0)
            && cycles < limit) begin
       @(posedge clk_i);
       cycles++;
     end
     repeat (20) @(posedge clk_i);
     if (cycles >= limit) error($sformatf("not idle after %0d cycles", limit));
+
+    // Forget the bytes of dropped reads once no write is left
+    if (cycles < limit) begin
+      foreach (dropped_lo[i]) begin
+        for (int j = 0; j < dropped_len[i]; j++) begin
+          allowed.delete(dropped_lo[i] + j);
+          written.delete(dropped_lo[i] + j);
+        end
+      end
+      dropped_lo.delete();
+      dropped_len.delete();
+    end
   endtask
 
   task automatic wait_sent();
@@ -1713,7 +1726,7 @@ module tb_cpl;
     check("cpl_teardown_address_waiting", func_busy_o == '0);
 
     // Teardown frees the lines of a job whose address was taken while its beats wait behind
-    // another function's beats on a stalled W channel
+    // another function's beats on a stalled W channel, and the job retires before its response
     $display("Test: teardown flushes a job behind stalled write data");
     begin
       int victim, other, slot, presented, held, cycles, zero_before, writes_before;
@@ -1753,7 +1766,13 @@ module tb_cpl;
       end
       $display("  lines of the function free %0d cycles after teardown, with W stalled", cycles);
       if (cycles > 40) error("lines of the function held behind another function's beats");
-      if (!func_busy_o[victim]) error("function idle before the response of its burst");
+      while (func_busy_o[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  function idle %0d cycles after teardown, with W stalled", cycles);
+      if (cycles > 60) error("teardown waited for another function's write data");
+      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
       if (w_beats != writes_before) error("W channel moved while stalled");
       #0.1;
       w_ready_pct = 100;
@@ -1761,7 +1780,6 @@ module tb_cpl;
       func_teardown_i[victim] = 1'b0;
       $display("  %0d beats without strobes", zero_beats - zero_before);
       if (zero_beats == zero_before) error("no beat without strobes for the flushed lines");
-      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
       slot_either.delete();
       rc_gap_pct = 6;
     end
