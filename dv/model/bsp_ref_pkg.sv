@@ -11,6 +11,8 @@ package bsp_ref_pkg;
   localparam int HostPoison = 3;
   localparam int HostDrop = 4;
   localparam int HostCrs = 5;
+  localparam int HostReserved = 6;
+  localparam int HostReservedDrop = 7;
 
   localparam int NoQueue = -1;
   localparam int PrintLimit = 10;
@@ -295,12 +297,31 @@ package bsp_ref_pkg;
       return a_len != 0 && b_len != 0 && a < b + b_len && b < a + a_len;
     endfunction
 
-    // First failing host read kind for a read of [addr, addr+len), or 0
+    // First failing host read kind for a read of [addr, addr+len), or 0. A reserved status
+    // followed by the data fails nothing.
     protected function int host_read_error(addr_t addr, longint unsigned len);
       foreach (host_errors[i])
-        if (overlaps(addr, len, host_errors[i].addr, host_errors[i].len))
+        if (host_errors[i].kind != HostReserved &&
+            overlaps(addr, len, host_errors[i].addr, host_errors[i].len))
           return host_errors[i].kind;
       return 0;
+    endfunction
+
+    // Expect one FK_CPL_UNEXPECTED of the reading function, addressed by tag, for every read of
+    // [addr, addr+len) that a reserved status hits, with reads cut at multiples of limit
+    protected function void reserved_status_faults(int func, addr_t addr, longint unsigned len,
+                                                   longint unsigned limit, bit required);
+      foreach (host_errors[i]) begin
+        addr_t low;
+        addr_t high;
+        if (!(host_errors[i].kind inside {HostReserved, HostReservedDrop})) continue;
+        if (!overlaps(addr, len, host_errors[i].addr, host_errors[i].len)) continue;
+        low = (addr > host_errors[i].addr) ? addr : host_errors[i].addr;
+        high = (addr + len < host_errors[i].addr + host_errors[i].len) ? addr + len :
+               host_errors[i].addr + host_errors[i].len;
+        for (addr_t block = low / limit; block <= (high - 1) / limit; block++)
+          add_fault(func, 0, FK_CPL_UNEXPECTED, required, 1);
+      end
     endfunction
 
     protected function status_e host_status(int kind);
@@ -350,6 +371,7 @@ package bsp_ref_pkg;
         addr_t page;
 
         int read_error = host_read_error(entry_addr & ~64'h3f, 64);
+        reserved_status_faults(0, entry_addr & ~64'h3f, 64, 64, 0);
         if (read_error != 0) begin
           add_fault(0, 0, host_fault(read_error), 0, 1, longint'(entry_addr & ~64'h3f));
           result.fault = XF_WALK_ERROR;
@@ -545,11 +567,16 @@ package bsp_ref_pkg;
 
     // Copies
 
+    // Requests stop at multiples of the smaller of MPS or MRRS and 512 bytes
+    protected function longint unsigned request_limit(int func, bit d2h);
+      int code = d2h ? func_mps[func] : func_mrrs[func];
+      return (code >= 2) ? 64'd512 : 64'd128 << code;
+    endfunction
+
     // Position of the first byte of the request that holds position at, for fault addresses
     protected function longint unsigned request_start(int func, bit d2h, addr_t iova,
                                                       longint unsigned at);
-      int code = d2h ? func_mps[func] : func_mrrs[func];
-      longint unsigned limit = (code >= 2) ? 64'd512 : 64'd128 << code;
+      longint unsigned limit = request_limit(func, d2h);
       longint unsigned offset = (iova + at) & (limit - 1);
       return (offset > at) ? 0 : at - offset;
     endfunction
@@ -615,9 +642,12 @@ package bsp_ref_pkg;
       // Find failing host reads
       if (!d2h) begin
         foreach (segments[s]) begin
+          reserved_status_faults(func, segments[s].pa, segments[s].len,
+                                 request_limit(func, 0), !shadow);
           foreach (host_errors[e]) begin
             error_range_t range = host_errors[e];
-            if (overlaps(segments[s].pa, segments[s].len, range.addr, range.len)) begin
+            if (range.kind != HostReserved &&
+                overlaps(segments[s].pa, segments[s].len, range.addr, range.len)) begin
               longint unsigned at = segments[s].pos;
               longint unsigned first;
               if (host_errors[e].addr > segments[s].pa) at += host_errors[e].addr - segments[s].pa;
@@ -797,7 +827,10 @@ package bsp_ref_pkg;
         if (!shadow) fail_descriptor(func, qnum, 0, 16'(1) << ST_XLAT_FAULT, 0, null);
         return;
       end
+      // A fetch read covers whole descriptors, so a reserved status on one descriptor's bytes
+      // hits one read
       error_kind = host_read_error(tr.pa, 32);
+      reserved_status_faults(func, tr.pa, 32, 32, !shadow);
       if (error_kind != 0) begin
         add_fault(func, qnum, host_fault(error_kind), !shadow);
         if (!shadow) begin

@@ -53,6 +53,9 @@ module bsp_axi_mem
   int unsigned r_latency_max = 0;
   bit check_targets = 1;
 
+  // Accept no read address while an accepted burst still has beats to return
+  bit ar_hold_while_reading = 0;
+
   bsp_rng rng = new(9);
 
   function automatic void set_seed(int unsigned value);
@@ -278,7 +281,7 @@ module bsp_axi_mem
         rresp_o <= in_error(beat_addr, 64) ? RespSlverr : RespOkay;
         rlast_o <= (r_beat == ar_queue[0].len);
       end
-      arready_o <= !rng.chance(ar_stall_pct);
+      arready_o <= !rng.chance(ar_stall_pct) && !(ar_hold_while_reading && ar_queue.size() != 0);
     end
   end
   /* verilator lint_on BLKSEQ */

@@ -328,7 +328,8 @@ module bsp_host_bfm
     if (err >= 0) begin
       kind = host_errors[err].kind;
       position = host_errors[err].position;
-      if (kind == HE_DROP) timeout_log[rd.func].push_back(rd.accept_cycle);
+      if (kind inside {HE_DROP, HE_RESERVED_DROP})
+        timeout_log[rd.func].push_back(rd.accept_cycle);
     end
     while (piece_start < finish) begin
       addr_t boundary = (piece_start / addr_t'(split_bytes) + 1) * addr_t'(split_bytes);
@@ -341,17 +342,25 @@ module bsp_host_bfm
       ch.tag = 8'(rd.tag);
       ch.lower_addr = piece_start[6:0];
       ch.byte_count = 12'(remaining);
-      if (err >= 0 && index == position && kind inside {HE_UR, HE_CA, HE_CRS}) begin
+      if (err >= 0 && index == position &&
+          kind inside {HE_UR, HE_CA, HE_CRS, HE_RESERVED, HE_RESERVED_DROP}) begin
+        cpl_tlp_t bare;
+        bare.func = rd.func;
         ch.dw0.fmt = FmtNoData3;
         ch.dw0.kind = TypeCpl;
         ch.dw0.length = 0;
-        ch.status = (kind == HE_UR) ? CPL_UR : (kind == HE_CRS) ? CPL_CRS : CPL_CA;
-        tlp.hdr = hdr_t'(ch);
-        tlp.dw_en.push_back('0);
-        tlp.data.push_back('0);
-        tlp.bytes = 0;
-        list.push_back(tlp);
-        break;
+        case (kind)
+          HE_UR: ch.status = CPL_UR;
+          HE_CRS: ch.status = CPL_CRS;
+          HE_CA: ch.status = CPL_CA;
+          default: ch.status = cpl_status_e'(host_errors[err].status);
+        endcase
+        bare.hdr = hdr_t'(ch);
+        bare.dw_en.push_back('0);
+        bare.data.push_back('0);
+        bare.bytes = 0;
+        list.push_back(bare);
+        if (kind != HE_RESERVED) break;
       end
       if (err >= 0 && kind == HE_DROP && index >= position) break;
       begin

@@ -144,24 +144,31 @@ package bsp_tb_pkg;
     HE_CA,
     HE_POISON,
     HE_DROP,
-    HE_CRS
+    HE_CRS,
+    HE_RESERVED,
+    HE_RESERVED_DROP
   } host_err_e;
 
+  // A reserved status goes out as a completion without data, followed by the read's own
+  // completions (HE_RESERVED) or by nothing (HE_RESERVED_DROP)
   typedef struct {
     addr_t base;
     addr_t size;
     host_err_e kind;
     int position;
+    logic [2:0] status;
   } host_err_t;
 
   host_err_t host_errors[$];
 
-  function automatic void host_inject(addr_t base, addr_t size, host_err_e kind, int position = 0);
+  function automatic void host_inject(addr_t base, addr_t size, host_err_e kind, int position = 0,
+                                      logic [2:0] status = 3'b011);
     host_err_t entry;
     entry.base = base;
     entry.size = size;
     entry.kind = kind;
     entry.position = position;
+    entry.status = status;
     host_errors.push_back(entry);
     model_host_error(base, size, kind);
   endfunction

@@ -36,6 +36,7 @@
   flr_result_t flr_results[int];
   longint unsigned flr_pending[int];
   longint unsigned flr_wait[int];
+  longint unsigned flr_own_wait[int];
   int flr_late_axi[int];
   string flr_late_first[int];
   int flr_requests_seen[int];
@@ -46,11 +47,17 @@
   bit axi_address_open;
   bit axi_read_open;
 
+  // Add to the FLR bound only the cycles in which the subordinate holds the address, a data beat or
+  // the response of the function's own older write, and not those in which its beats wait
+  // behind other functions' beats
+  bit flr_own_holds_only;
+
   // Start watching FLRs and AXI writes, after the reset of a test
   function automatic void flr_watch_on();
     flr_results.delete();
     flr_pending.delete();
     flr_wait.delete();
+    flr_own_wait.delete();
     flr_late_axi.delete();
     flr_late_first.delete();
     flr_requests_seen.delete();
@@ -80,6 +87,7 @@
       if (count > flr_requests_seen[f]) begin
         flr_pending[f] = bsp_tb_top.u_sb.flr_request_log[f][count - 1];
         flr_wait[f] = 0;
+        flr_own_wait[f] = 0;
         flr_late_axi[f] = 0;
         flr_requests_seen[f] = count;
       end
@@ -101,6 +109,8 @@
     bit w_stall = bsp_tb_top.wvalid && !bsp_tb_top.wready;
     bit b_taken = bsp_tb_top.bvalid && bsp_tb_top.bready;
     bit held_old[int];
+    bit own_old[int];
+    int data_head = -1;
 
     // Note a newly presented address
     if (bsp_tb_top.awvalid && !axi_address_open) begin
@@ -131,6 +141,24 @@
         held_old[func] = 1;
     end
     foreach (held_old[f]) flr_wait[f]++;
+
+    // Find the older writes whose own handshake the subordinate holds
+    foreach (axi_writes[i])
+      if (axi_writes[i].beats_taken < axi_writes[i].beats) begin
+        data_head = i;
+        break;
+      end
+    foreach (axi_writes[i]) begin
+      bit held;
+      int func = axi_writes[i].func;
+      if (!axi_writes[i].address_taken) held = aw_stall || (i == data_head && w_stall);
+      else if (axi_writes[i].beats_taken < axi_writes[i].beats) held = i == data_head && w_stall;
+      else held = bsp_tb_top.bready && !(b_taken && i == 0);
+      if (held && flr_pending.exists(func) &&
+          axi_writes[i].issued <= flr_pending[func] + FlrIssueSlack)
+        own_old[func] = 1;
+    end
+    foreach (own_old[f]) flr_own_wait[f]++;
 
     // Apply the handshakes of this cycle
     if (bsp_tb_top.awvalid && bsp_tb_top.awready) begin
@@ -176,7 +204,7 @@
         result.timeout_floor = dropped[i] + tick_cycles;
     end
     result.open_reads = bsp_tb_top.u_host.open_reads(func);
-    result.axi_wait = flr_wait[func];
+    result.axi_wait = flr_own_holds_only ? flr_own_wait[func] : flr_wait[func];
     result.late_axi = flr_late_axi[func];
     result.late_first = flr_late_first.exists(func) ? flr_late_first[func] : "";
     result.last_request = bsp_tb_top.u_host.request_cycle.exists(func) ?
