@@ -237,6 +237,17 @@
     end
   end
 
+  // Check that a torn-down function started no AXI access and left no read without completions
+  function automatic void check_teardown_quiet(int func, int late_axi, string late_first,
+                                               int open_reads, string what);
+    if (late_axi > 0)
+      tb_error($sformatf("f%0d started %0d AXI accesses during its teardown, first %s", func,
+                         late_axi, late_first));
+    if (open_reads > 0)
+      tb_error($sformatf("f%0d %s with %0d reads whose completions had not started", func, what,
+                         open_reads));
+  endfunction
+
   // Check one FLR done against the later of the request, the last completion and the last timeout
   task automatic flr_check(input int func, input longint unsigned limit = 100_000);
     longint unsigned stop = cycle + limit;
@@ -274,12 +285,7 @@
     if (late > longint'(FlrDoneLimit))
       tb_error($sformatf("f%0d FLR done %0d cycles after its last completion, timeout or request",
                          func, late));
-    if (result.late_axi > 0)
-      tb_error($sformatf("f%0d started %0d AXI accesses during its teardown, first %s", func,
-                         result.late_axi, result.late_first));
-    if (result.open_reads > 0)
-      tb_error($sformatf("f%0d FLR done with %0d reads whose completions had not started", func,
-                         result.open_reads));
+    check_teardown_quiet(func, result.late_axi, result.late_first, result.open_reads, "FLR done");
     if (result.last_request > result.request_at + FlrIssueSlack)
       tb_error($sformatf("f%0d request header accepted on RQ at %0d, during its teardown", func,
                          result.last_request));

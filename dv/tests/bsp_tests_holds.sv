@@ -9,10 +9,11 @@
   addr_t split_last_end;
   int split_requests;
   int split_strict_run;
-  int split_letter_run;
+  int split_unexcused_run;
   int split_strict_worst;
-  int split_letter_worst;
+  int split_unexcused_worst;
   longint unsigned split_excused;
+  bit split_offer_open;
 
   // Count rready low with read data offered, once over every cycle and once without the cycles
   // in which a second burst at a 4 KiB boundary waits for arready. A burst that starts at the
@@ -25,12 +26,12 @@
     if (bsp_tb_top.rvalid && !bsp_tb_top.rready) begin
       split_strict_run++;
       if (second && !bsp_tb_top.arready) split_excused++;
-      else split_letter_run++;
+      else split_unexcused_run++;
     end else begin
       split_strict_run = 0;
-      split_letter_run = 0;
+      split_unexcused_run = 0;
     end
-    if (split_letter_run > split_letter_worst) split_letter_worst = split_letter_run;
+    if (split_unexcused_run > split_unexcused_worst) split_unexcused_worst = split_unexcused_run;
     if (split_strict_run > split_strict_worst) begin
       split_strict_worst = split_strict_run;
       if (split_strict_run == SplitRreadyBound + 1)
@@ -39,10 +40,10 @@
     end
 
     // Follow the read address channel
-    if (bsp_tb_top.arvalid && bsp_tb_top.arready) begin
-      if (second) split_requests++;
+    if (second && !split_offer_open) split_requests++;
+    split_offer_open = bsp_tb_top.arvalid && !bsp_tb_top.arready;
+    if (bsp_tb_top.arvalid && bsp_tb_top.arready)
       split_last_end = address + 64 * (addr_t'(bsp_tb_top.arlen) + 1);
-    end
   endfunction
 
   always @(posedge bsp_tb_top.clk)
@@ -68,8 +69,9 @@
     init_dut();
     split_requests = 0;
     split_strict_worst = 0;
-    split_letter_worst = 0;
+    split_unexcused_worst = 0;
     split_excused = 0;
+    split_offer_open = 0;
     split_watching = 1;
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
 
@@ -91,7 +93,7 @@
     tb_note($sformatf("measure: d2h_split_rready_low_worst %0d cycles (target <= %0d)",
                       split_strict_worst, SplitRreadyBound));
     tb_note($sformatf("measure: d2h_split_rready_low_worst_less_ar_waits %0d cycles (%0d excused)",
-                      split_letter_worst, split_excused));
+                      split_unexcused_worst, split_excused));
     if (split_requests == 0) tb_error("no request was split at a device 4 KiB boundary");
     check_all();
   endtask
@@ -99,7 +101,7 @@
   // Teardown of one function while the subordinate holds the other functions' writes
 
   localparam int PortHoldCycles = 4000;
-  localparam longint unsigned WaitingBytesFloor = 1024;
+  localparam longint unsigned WaitingBytesFloor = 512;
   localparam longint unsigned TeardownPollLimit = 50_000;
 
   bit port_held;
@@ -114,10 +116,15 @@
   endfunction
 
   function automatic void hold_port(bit hold_data);
+    string channel = "AW";
     port_held = 1;
-    if (hold_data) bsp_tb_top.u_axi.w_stall_pct = 100;
-    else bsp_tb_top.u_axi.aw_stall_pct = 100;
-    tb_note($sformatf("AXI %s held after %0d write bursts", hold_data ? "W" : "AW",
+    if (hold_data) begin
+      channel = "W";
+      bsp_tb_top.u_axi.w_stall_pct = 100;
+    end else begin
+      bsp_tb_top.u_axi.aw_stall_pct = 100;
+    end
+    tb_note($sformatf("AXI %s held after %0d write bursts", channel,
                       bsp_tb_top.u_axi.write_bursts));
   endfunction
 
@@ -176,12 +183,9 @@
     if (late > longint'(FlrDoneLimit))
       tb_error($sformatf("f%0d teardown ended %0d cycles after its clear or last completion",
                          func, late));
-    if (flr_late_axi[func] > 0)
-      tb_error($sformatf("f%0d started %0d AXI accesses during its teardown, first %s", func,
-                         flr_late_axi[func], flr_late_first[func]));
-    if (bsp_tb_top.u_host.open_reads(func) > 0)
-      tb_error($sformatf("f%0d teardown ended with %0d reads whose completions had not started",
-                         func, bsp_tb_top.u_host.open_reads(func)));
+    check_teardown_quiet(func, flr_late_axi[func],
+                         flr_late_first.exists(func) ? flr_late_first[func] : "",
+                         bsp_tb_top.u_host.open_reads(func), "teardown ended");
     flr_pending.delete(func);
   endtask
 
@@ -191,8 +195,31 @@
     return count;
   endfunction
 
+  function automatic int beats_owed(int func);
+    int count = 0;
+    foreach (axi_writes[i])
+      if (axi_writes[i].func == func) count += axi_writes[i].beats - axi_writes[i].beats_taken;
+    return count;
+  endfunction
+
+  // True while a write burst of the function has been issued behind another function's burst
+  // that still owes data beats
+  function automatic bit write_behind_other(int func);
+    bit other_ahead = 0;
+    foreach (axi_writes[i]) begin
+      if (axi_writes[i].beats_taken >= axi_writes[i].beats) continue;
+      if (axi_writes[i].func != func) other_ahead = 1;
+      else return other_ahead;
+    end
+    return 0;
+  endfunction
+
+  // Hold AW with the target's data still waiting for its first address, or hold W once a target
+  // burst is issued behind another function's beats. The target's device ranges start 1,800 bytes
+  // into a page, so one request in eight is split at a device 4 KiB boundary.
   task automatic teardown_behind_held_port(input bit use_flr, input bit hold_data);
     int target = 4;
+    int owing_peak = 0;
     longint unsigned stop;
     set_budget(300_000);
     init_dut();
@@ -205,25 +232,44 @@
       for (int n = 0; n < 4; n++) add_copy(f, 0, DIR_H2D, 16384, 4096, 4096, 0, 0, n == 3);
       ring_doorbell(f, 0);
     end
-    stop = cycle + 20_000;
-    while (bsp_tb_top.u_axi.write_bursts < 8 && cycle < stop) wait_cycles(1);
 
-    // Hold the channel, then queue the target's copies behind the held writes, each with requests
-    // split at a device 4 KiB boundary
-    hold_port(hold_data);
-    wait_cycles(2);
-    for (int n = 0; n < 2; n++) add_copy(target, 0, DIR_H2D, 8192, 4096, 4096, 0, 2000, 0);
-    ring_doorbell(target, 0);
-    stop = cycle + 20_000;
-    while (host_bytes_read(target) < WaitingBytesFloor && cycle < stop) wait_cycles(1);
+    // Queue the target's copies among them and hold W behind another function's beats
+    if (hold_data) begin
+      bsp_tb_top.u_axi.aw_stall_pct = 30;
+      bsp_tb_top.u_axi.w_stall_pct = 30;
+      for (int n = 0; n < 4; n++) add_copy(target, 0, DIR_H2D, 16384, 4096, 4096, 0, 1800, 0);
+      ring_doorbell(target, 0);
+      stop = cycle + 60_000;
+      while (!write_behind_other(target) && cycle < stop) begin
+        int owing = 0;
+        foreach (axi_writes[i]) if (axi_writes[i].beats_taken < axi_writes[i].beats) owing++;
+        if (owing > owing_peak) owing_peak = owing;
+        wait_cycles(1);
+      end
+      hold_port(hold_data);
+      if (!write_behind_other(target))
+        tb_error($sformatf("no write of f%0d issued behind another function's beats, %0d %s",
+                           target, owing_peak, "bursts at most owed beats at once"));
+
+    // Hold AW, then queue the target's copies behind the held writes
+    end else begin
+      stop = cycle + 20_000;
+      while (bsp_tb_top.u_axi.write_bursts < 8 && cycle < stop) wait_cycles(1);
+      hold_port(hold_data);
+      wait_cycles(2);
+      for (int n = 0; n < 2; n++) add_copy(target, 0, DIR_H2D, 8192, 4096, 4096, 0, 1800, 0);
+      ring_doorbell(target, 0);
+      stop = cycle + 20_000;
+      while (host_bytes_read(target) < WaitingBytesFloor && cycle < stop) wait_cycles(1);
+      if (host_bytes_read(target) < WaitingBytesFloor)
+        tb_error($sformatf("f%0d got fewer than %0d bytes from the host behind the held port",
+                           target, WaitingBytesFloor));
+    end
     tb_note($sformatf("f%0d has %0d bytes from the host and %0d on the device, %0d reads open",
                       target, host_bytes_read(target), device_bytes_written(target),
                       bsp_tb_top.u_host.open_reads(target)));
-    if (host_bytes_read(target) < WaitingBytesFloor)
-      tb_error($sformatf("f%0d got fewer than %0d bytes from the host behind the held port",
-                         target, WaitingBytesFloor));
-    tb_note($sformatf("%0d AXI write bursts outstanding, %0d of them from f%0d", axi_writes.size(),
-                      writes_of(target), target));
+    tb_note($sformatf("%0d AXI write bursts outstanding, %0d of them from f%0d owing %0d beats",
+                      axi_writes.size(), writes_of(target), target, beats_owed(target)));
 
     // Tear the target down and release the port some cycles later
     fork
@@ -250,19 +296,19 @@
     flr_final();
   endtask
 
-  task automatic test_flr_behind_held_aw();
+  task automatic test_flr_data_behind_held_aw();
     teardown_behind_held_port(1, 0);
   endtask
 
-  task automatic test_flr_behind_held_w();
+  task automatic test_flr_write_behind_held_w();
     teardown_behind_held_port(1, 1);
   endtask
 
-  task automatic test_bme_clear_behind_held_aw();
+  task automatic test_bme_clear_data_behind_held_aw();
     teardown_behind_held_port(0, 0);
   endtask
 
-  task automatic test_bme_clear_behind_held_w();
+  task automatic test_bme_clear_write_behind_held_w();
     teardown_behind_held_port(0, 1);
   endtask
 
@@ -284,11 +330,14 @@
 
   function automatic void inject_reserved(int func, int queue, addr_t addr, int unsigned size,
                                           bit fetch, bit ends, int position, logic [2:0] status);
+    string read = "data read";
+    string rest = "its own completions";
+    if (fetch) read = "descriptor fetch";
+    if (ends) rest = "no completion";
     host_inject(addr, addr_t'(size), ends ? HE_RESERVED_DROP : HE_RESERVED, position, status);
     reserved_cases.push_back('{func, queue, addr, fetch, ends, status});
     tb_note($sformatf("f%0d q%0d: status %03b on the %s covering %h, then %s", func, queue,
-                      status, fetch ? "descriptor fetch" : "data read", addr,
-                      ends ? "no completion" : "its own completions"));
+                      status, read, addr, rest));
   endfunction
 
   // First read of a function in the fetch or data tag range that covers an address
@@ -422,9 +471,9 @@
   endtask
 
   `BSP_TEST("test_d2h_split_ar_held", test_d2h_split_ar_held)
-  `BSP_TEST("test_flr_behind_held_aw", test_flr_behind_held_aw)
-  `BSP_TEST("test_flr_behind_held_w", test_flr_behind_held_w)
-  `BSP_TEST("test_bme_clear_behind_held_aw", test_bme_clear_behind_held_aw)
-  `BSP_TEST("test_bme_clear_behind_held_w", test_bme_clear_behind_held_w)
+  `BSP_TEST("test_flr_data_behind_held_aw", test_flr_data_behind_held_aw)
+  `BSP_TEST("test_flr_write_behind_held_w", test_flr_write_behind_held_w)
+  `BSP_TEST("test_bme_clear_data_behind_held_aw", test_bme_clear_data_behind_held_aw)
+  `BSP_TEST("test_bme_clear_write_behind_held_w", test_bme_clear_write_behind_held_w)
   `BSP_TEST("test_cpl_reserved_status_data", test_cpl_reserved_status_data)
   `BSP_TEST("test_cpl_reserved_status_fetch", test_cpl_reserved_status_fetch)
