@@ -189,21 +189,12 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   (`test_failed_descriptor_stops_discarded`, one read 20 cycles after the UR against the test's 16). The scheduler
   contexts do not know the ring order of the descriptors they hold. Requests that the scheduler has already queued
   for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
-- A D2H request split at a device 4 KiB boundary takes the read data of its first burst only after the address of its
-  second burst is accepted, so a subordinate that accepts no read address while it returns read data stops the D2H
-  path (`test_d2h_split_ar_held`, no record in 60,000 cycles).
-- A completion with a reserved status (011, 101, 110 or 111) is taken as CA, where the specification says that any
-  other completion is unexpected (`test_cpl_reserved_status_data`, `test_cpl_reserved_status_fetch`).
 - One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
 - When a torn-down function's translation request is not answered, its scheduler context stays unusable until the
   answer comes, so the function's first request after it is set up again can wait behind other functions' walks.
-- In bsp_cpl, a torn-down function's job whose first burst has gone out keeps its lines in the W queue behind other
-  functions' W beats, so a stalled subordinate can hold them, although the specification says that other functions'
-  data never holds a torn-down function's lines (`test_flr_write_behind_held_w`,
-  `test_bme_clear_write_behind_held_w`, about 3,440 cycles past the bound).
 - Two cover points are not reached by any test (dv/coverage_known_misses.txt).
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
