@@ -1610,6 +1610,8 @@ module tb_cpl;
         end
         begin
           for (int i = 0; i < 40; i++) begin
+            // Mark the slot only once its last read is done, whose drop would clear the mark
+            while (slot_busy.exists(next_slot)) @(posedge clk_i);
             slot_either[next_slot] = 1'b1;
             random_data_read(victim, SEND_NORMAL, ST_OK);
             repeat ($urandom_range(2, 10)) @(posedge clk_i);
