@@ -158,6 +158,7 @@ module tb_cpl;
   bit slot_either[int];
   int teardown_drops = 0;
   int fault_count[16];
+  int unexpected_func[$];
   longint aperture_addr[$];
   int lines_out = 0;
   int tags_out[NumFunc];
@@ -168,6 +169,9 @@ module tb_cpl;
   int aw_presented[NumFunc];
   int next_slot = 0;
   int w_beats = 0;
+  int zero_beats = 0;
+  longint dropped_lo[$];
+  int dropped_len[$];
   int fetch_seen[int][$];
   bit walk_done[int];
   bit walk_err[int];
@@ -200,6 +204,9 @@ module tb_cpl;
     if (rst_ni) begin
       for (int p = 0; p < 2; p++) begin
         if (fault_valid_o[p]) fault_count[fault_o[p].kind]++;
+        if (fault_valid_o[p] && fault_o[p].kind == FK_CPL_UNEXPECTED) begin
+          unexpected_func.push_back(int'(fault_o[p].func));
+        end
         if (fault_valid_o[p] && fault_o[p].kind == FK_APERTURE) begin
           aperture_addr.push_back(longint'(fault_o[p].addr));
         end
@@ -556,7 +563,10 @@ module tb_cpl;
   logic aw_open_q = 1'b0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && axi_awvalid_o && !aw_open_q) aw_presented[aw_func(axi_awaddr_o)]++;
+    if (rst_ni && axi_awvalid_o && !aw_open_q) begin
+      aw_presented[aw_func(axi_awaddr_o)]++;
+      if (func_teardown_i[aw_func(axi_awaddr_o)]) error("write address presented in teardown");
+    end
     aw_open_q <= rst_ni && axi_awvalid_o && !axi_awready_i;
   end
 
@@ -572,6 +582,7 @@ module tb_cpl;
       @(posedge clk_i);
       if (axi_wvalid_o && axi_wready_i) begin
         w_beats++;
+        if (axi_wstrb_o == '0) zero_beats++;
         if (!active) begin
           burst  = aw_queue.pop_front();
           active = 1'b1;
@@ -632,16 +643,12 @@ module tb_cpl;
       done_count++;
       if (!slot_busy.exists(slot)) error($sformatf("h2d_done for idle slot %0d", slot));
       else begin
-        // A read that may be dropped by teardown either lands whole or writes nothing
+        // A read dropped by teardown writes only bursts presented before the teardown, and may
+        // retire before they land, so its bytes stay allowed until the write side is empty
         if (slot_either.exists(slot) && h2d_done_o.status == ST_GATE_DROP) begin
           teardown_drops++;
-          for (int j = 0; j < slot_len[slot]; j++) begin
-            if (written.exists(slot_dev_lo[slot] + j)) begin
-              error($sformatf("slot %0d dropped after writing", slot));
-              break;
-            end
-            allowed.delete(slot_dev_lo[slot] + j);
-          end
+          dropped_lo.push_back(slot_dev_lo[slot]);
+          dropped_len.push_back(slot_len[slot]);
           slot_expect[slot] = ST_GATE_DROP;
           slot_either.delete(slot);
         end
@@ -737,13 +744,26 @@ module tb_cpl;
   task automatic wait_idle(int limit);
     int cycles;
     cycles = 0;
-    while ((send_tags.size() != 0 || slot_busy.size() != 0 || func_busy_o != '0)
+    while ((send_tags.size() != 0 || slot_busy.size() != 0 || func_busy_o != '0
+            || dut.u_drain.u_retire.count_q != '0 || b_queue.size() != 0)
            && cycles < limit) begin
       @(posedge clk_i);
       cycles++;
     end
     repeat (20) @(posedge clk_i);
     if (cycles >= limit) error($sformatf("not idle after %0d cycles", limit));
+
+    // Forget the bytes of dropped reads once no write is left
+    if (cycles < limit) begin
+      foreach (dropped_lo[i]) begin
+        for (int j = 0; j < dropped_len[i]; j++) begin
+          allowed.delete(dropped_lo[i] + j);
+          written.delete(dropped_lo[i] + j);
+        end
+      end
+      dropped_lo.delete();
+      dropped_len.delete();
+    end
   endtask
 
   task automatic wait_sent();
@@ -1094,6 +1114,82 @@ module tb_cpl;
             ));
     end
     check("cpl_unexpected", 1'b1);
+
+    // Reserved completion status codes are unexpected and leave the read waiting
+    $display("Test: reserved completion status");
+    base_faults = fault_count;
+    unexpected_func.delete();
+    begin
+      int reserved[4] = '{3, 5, 6, 7};
+      int data_tag, fetch_tag, fetch_id;
+      req_t r;
+      tlp_t t;
+      fetch_id = FetchIds - 1;
+      data_read(fn(9), 64'h5100_0040, 200, dev_next, SEND_NONE, ST_OK);
+      data_tag = int'(rd_issue_i.tag);
+      dev_next += 1024;
+      r = '{
+          tclass: TC_FETCH,
+          func: fn(10),
+          qnum: 3,
+          owner: fetch_id,
+          host: 64'h5100_2000,
+          dev_off: 0,
+          len: 128,
+          epoch: 0,
+          outcome: ST_OK
+      };
+      issue(TC_FETCH, r.func, r.qnum, fetch_id, r.host, 0, r.len, 0, fetch_tag);
+      reqs[fetch_tag] = r;
+
+      // Send each reserved code to both reads, once without data and once with
+      foreach (reserved[i]) begin
+        t = '{
+            tag: data_tag,
+            func: fn(9),
+            status: reserved[i],
+            poison: 1'b0,
+            has_data: i[0],
+            addr: 64'h5100_0040,
+            bytes: i[0] ? 64 : 0,
+            byte_count: 200
+        };
+        tlp_queue[data_tag].push_back(t);
+        t.tag = fetch_tag;
+        t.func = fn(10);
+        t.addr = r.host;
+        t.byte_count = r.len;
+        tlp_queue[fetch_tag].push_back(t);
+      end
+      send_tags.push_back(data_tag);
+      send_tags.push_back(fetch_tag);
+      wait_sent();
+      if (!dut.u_tags.flags_q[data_tag].busy || !dut.u_tags.flags_q[fetch_tag].busy)
+        error("a reserved status ended its read");
+      if (fetch_done.exists(fetch_id)) error("fetch answered by a reserved status");
+
+      // Complete both reads normally
+      plan_completions(data_tag, reqs[data_tag], SEND_NORMAL);
+      plan_completions(fetch_tag, r, SEND_NORMAL);
+      wait_idle(5000);
+      if (!fetch_done.exists(fetch_id) || fetch_err[fetch_id]) error("fetch did not complete");
+    end
+    if (faults(FK_CPL_UNEXPECTED) - base_faults[FK_CPL_UNEXPECTED] != 8) begin
+      error($sformatf("%0d unexpected faults, expected 8",
+                      faults(FK_CPL_UNEXPECTED) - base_faults[FK_CPL_UNEXPECTED]));
+    end
+    if (faults(FK_CPL_CA) != base_faults[FK_CPL_CA]) error("reserved status taken as CA");
+    if (faults(FK_CPL_UR) != base_faults[FK_CPL_UR]) error("reserved status taken as UR");
+    foreach (unexpected_func[i]) begin
+      if (unexpected_func[i] != fn(9) && unexpected_func[i] != fn(10))
+        error($sformatf("unexpected fault names function %0d", unexpected_func[i]));
+    end
+    check("cpl_reserved_status", 1'b1);
+    fetch_done.delete();
+    fetch_err.delete();
+    fetch_seen.delete();
+    fetch_status.delete();
+    foreach (reqs[t]) if (reqs[t].tclass != TC_DATA) reqs.delete(t);
 
     // Aperture and AXI errors
     $display("Test: aperture and AXI errors");
@@ -1514,6 +1610,8 @@ module tb_cpl;
         end
         begin
           for (int i = 0; i < 40; i++) begin
+            // Mark the slot only once its last read is done, whose drop would clear the mark
+            while (slot_busy.exists(next_slot)) @(posedge clk_i);
             slot_either[next_slot] = 1'b1;
             random_data_read(victim, SEND_NORMAL, ST_OK);
             repeat ($urandom_range(2, 10)) @(posedge clk_i);
@@ -1628,6 +1726,121 @@ module tb_cpl;
       if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
     end
     check("cpl_teardown_address_waiting", func_busy_o == '0);
+
+    // Teardown frees the lines of a job whose address was taken while its beats wait behind
+    // another function's beats on a stalled W channel, and the job retires before its response
+    $display("Test: teardown flushes a job behind stalled write data");
+    begin
+      int victim, other, slot, presented, held, cycles, zero_before, writes_before;
+      longint dev_off;
+      victim = fn(29);
+      other = fn(30);
+      aw_ready_pct = 100;
+      w_ready_pct = 0;
+      rc_gap_pct = 0;
+      zero_before = zero_beats;
+      presented = aw_presented[victim];
+      for (int i = 0; i < 2; i++) begin
+        dev_off  = (dev_next + 63) & ~64'h3f;
+        dev_next = dev_off + 1024;
+        data_read(other, 64'h3500_0000 + 64 * i, 64, dev_off, SEND_NORMAL, ST_OK);
+      end
+      wait_sent();
+      slot = next_slot;
+      slot_either[slot] = 1'b1;
+      dev_off  = (dev_next + 63) & ~64'h3f;
+      dev_next = dev_off + 1024;
+      data_read(victim, 64'h3500_1000, 512, dev_off, SEND_NORMAL, ST_OK);
+      wait_sent();
+      repeat (20) @(posedge clk_i);
+      held = lines_issued[victim] - lines_released[victim];
+      $display("  %0d lines of the function held, %0d of its addresses presented", held,
+               aw_presented[victim] - presented);
+      if (held == 0 || aw_presented[victim] == presented)
+        error("job of the function not waiting with its address taken");
+      writes_before = w_beats;
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      cycles = 0;
+      while (lines_released[victim] != lines_issued[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  lines of the function free %0d cycles after teardown, with W stalled", cycles);
+      if (cycles > 40) error("lines of the function held behind another function's beats");
+      while (func_busy_o[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  function idle %0d cycles after teardown, with W stalled", cycles);
+      if (cycles > 60) error("teardown waited for another function's write data");
+      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
+      if (w_beats != writes_before) error("W channel moved while stalled");
+      #0.1;
+      w_ready_pct = 100;
+      wait_idle(5000);
+      func_teardown_i[victim] = 1'b0;
+      $display("  %0d beats without strobes", zero_beats - zero_before);
+      if (zero_beats == zero_before) error("no beat without strobes for the flushed lines");
+      slot_either.delete();
+      rc_gap_pct = 6;
+    end
+    check("cpl_teardown_flush_stalled_w", func_busy_o == '0);
+
+    // A job whose address never left retires at once in teardown, although the write response
+    // of another function's earlier job is stalled
+    $display("Test: teardown retires a job behind another function's stalled address");
+    begin
+      int victim, other, slot, presented, held, cycles, writes_before;
+      longint dev_off;
+      victim = fn(31);
+      other = fn(32);
+      aw_ready_pct = 0;
+      w_ready_pct = 0;
+      rc_gap_pct = 0;
+      presented = aw_presented[victim];
+      dev_off = (dev_next + 63) & ~64'h3f;
+      dev_next = dev_off + 1024;
+      data_read(other, 64'h3600_0000, 64, dev_off, SEND_NORMAL, ST_OK);
+      while (!(axi_awvalid_o && aw_func(axi_awaddr_o) == other)) @(posedge clk_i);
+      slot = next_slot;
+      slot_either[slot] = 1'b1;
+      dev_off  = dev_next + 17;
+      dev_next = dev_off + 1024;
+      data_read(victim, 64'h3600_1000, 512, dev_off, SEND_NORMAL, ST_OK);
+      wait_sent();
+      repeat (20) @(posedge clk_i);
+      held = lines_issued[victim] - lines_released[victim];
+      $display("  %0d lines of the function held", held);
+      if (held == 0 || !dut.u_drain.u_move.aw_drop_valid)
+        error("job of the function not started behind the other address");
+      writes_before = w_beats;
+      #0.1;
+      func_teardown_i[victim] = 1'b1;
+      cycles = 0;
+      while (func_busy_o[victim] && cycles < 1000) begin
+        @(posedge clk_i);
+        cycles++;
+      end
+      $display("  function idle %0d cycles after teardown, with AW and W stalled", cycles);
+      if (cycles > 60) error("teardown waited for another function's write");
+      if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
+      if (slot_either.exists(slot)) error("job of the function not ended as dropped");
+      if (w_beats != writes_before) error("W channel moved while stalled");
+
+      // End the teardown first, so only the retired job keeps its address back
+      #0.1;
+      func_teardown_i[victim] = 1'b0;
+      repeat (5) @(posedge clk_i);
+      #0.1;
+      aw_ready_pct = 100;
+      w_ready_pct  = 100;
+      wait_idle(5000);
+      if (aw_presented[victim] != presented) error("address of a retired job sent");
+      slot_either.delete();
+      rc_gap_pct = 6;
+    end
+    check("cpl_teardown_retire_behind_address", func_busy_o == '0);
 
     // A table read is counted against no function
     $display("Test: table read holds no function");
