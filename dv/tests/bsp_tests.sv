@@ -1405,5 +1405,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_limits.sv"
 `include "dv/tests/bsp_tests_teardown.sv"
 `include "dv/tests/bsp_tests_xlat.sv"
+`include "dv/tests/bsp_tests_isolation.sv"
 
 endmodule
