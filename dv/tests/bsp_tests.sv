@@ -1406,5 +1406,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_teardown.sv"
 `include "dv/tests/bsp_tests_xlat.sv"
 `include "dv/tests/bsp_tests_holds.sv"
+`include "dv/tests/bsp_tests_isolation.sv"
 
 endmodule
