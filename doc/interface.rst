@@ -571,7 +571,7 @@ Program the controller's MSI-X capability of every function with a table of 16 e
 Device port
 ===========
 
-The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. While ``m_axi_rvalid_i`` is high, ``m_axi_rready_o`` is low for at most 8 cycles in a row, not counting cycles in which the second burst of a request split at a device 4 KiB boundary waits for ``m_axi_arready_i``. Any response other than OKAY is an error.
+The AXI4 manager addresses the accelerator's on-chip memory with 48-bit byte addresses. Every burst uses INCR, 64-byte beats (``AxSIZE`` 6), at most 9 beats and an address that is a multiple of 64, and no burst crosses a 4 KiB boundary. Writes carry ``m_axi_awid_o`` 0 and reads ``m_axi_arid_o`` 0, so responses return in issue order on each channel. Write strobes are set only for bytes that a copy writes, and a read burst may fetch bytes of its first and last beats that the copy does not need. A write burst is issued in the first cycle its address is presented on AW, and its W beats are never presented before that cycle. The block asserts ``m_axi_bready_o`` and ``m_axi_rready_o`` without waiting on any other port. While ``m_axi_rvalid_i`` is high, ``m_axi_rready_o`` is low for at most 8 cycles in a row. The block takes the read data of a burst whose address has been accepted without waiting for ``m_axi_arready_i`` of a later burst, so a subordinate that accepts no read address while it returns read data never stops the D2H path. Any response other than OKAY is an error.
 
 An access of function f is an offset into f's aperture, and the AXI address is the aperture base plus the offset. Every burst must lie wholly inside the aperture, that is, every byte it touches has an offset below the aperture size. Each request is checked against the aperture just before its first burst is issued. A D2H request with any byte outside reads nothing, and an H2D request writes its first burst only if it lies inside and its second only if both do. Each copy request maps to one burst, or to two where its device range crosses a 4 KiB boundary.
 
@@ -1426,9 +1426,11 @@ A CQ request accepted before a teardown starts is applied as if the teardown cam
 
 Requests of the function that were already queued may reach the RQ gate and be dropped there with FK_GATE_DROP, and the number of such entries is not specified.
 
-For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which an AXI write of f issued before the FLR waits on the subordinate are added to that bound. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion, or until its tag leaves quarantine after a timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them, within the same bound counted from the later of the request and the last completion or timeout of a read of any function.
+A write burst of the function that was issued before the teardown still gets all of its W beats. Beats whose data had not yet been taken from the completion buffer when the teardown started are sent with ``m_axi_wstrb_o`` all zero, so the bytes they would have written keep their old values. Earlier beats of such a burst may already have written their bytes.
 
-For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. The function keeps its pending bits, and while bus mastering is off every vector acts as masked, so a pending message is sent once bus mastering returns and its vector is unmasked. Messages already formed when the teardown starts are discarded. Teardown ends when the drain is over. When bus mastering is set again, you restart the queues.
+For an FLR or a VF removal, the function is then scrubbed. Its queue registers, descriptors, MSI-X table and PBA and fault status return to reset values. Its management block keeps its values. After an FLR, ``sb_flr_done_o[f]`` pulses once, within 600 cycles of the later of the FLR request and the last completion or timeout of a read of f (data or descriptor fetch). Cycles in which the subordinate holds off the address, a data beat or the response of an AXI write of f issued before the FLR are added to that bound. Cycles in which its beats wait behind the beats of earlier bursts of other functions are not added. Nothing else delays it: data of other functions waiting for the device port never holds a torn-down function's lines, and a table read for f, which the function's invalidation has marked stale, is not waited for. Such a table read keeps its walker and tag until its completion, or until its tag leaves quarantine after a timeout, counted against no function. An FLR of the PF tears down and scrubs every function and pulses ``sb_flr_done_o[0]`` after the last of them, within the same bound counted from the later of the request and the last completion or timeout of a read of any function.
+
+For a bus-master clear, the queues halt as described under Queue halt and restart and nothing is scrubbed. The function keeps its pending bits, and while bus mastering is off every vector acts as masked, so a pending message is sent once bus mastering returns and its vector is unmasked. Messages already formed when the teardown starts are discarded. Teardown ends when the drain is over, within the FLR bound counted from the later of the clear and the last completion or timeout of a read of f. When bus mastering is set again, you restart the queues.
 
 A VF that leaves the enabled set is scrubbed without an FLR done. A VF that joins it starts from reset values. Other functions, and the PF in particular, keep running through any change of VF Enable or NumVFs.
 
