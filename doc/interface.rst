@@ -1137,11 +1137,11 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off or the PF is in teardown, a lookup that needs a table read waits, as described under Fault kinds.
 
-The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, which can also take any other free walker, so a message never waits for a walker behind the table reads of copies. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it. A leaf's set is chosen from its whole page number and its function, and a pointer's from its region number and its function. When function f uses IOVA B + f x S, with S a power of two of at least 4 KiB and B a multiple of 64 x S, or when every function uses the same IOVA, the 64 leaves of that IOVA take 64 different sets. Their pointers do as well when S is at least 2 MiB. A pointer never takes the set of the first leaf of its own region.
+The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. While lookups wait for a walker, the walkers are given to the waiting functions in turn. Once a lookup waits, at most one walk of every other function starts before its function gets a walker, and the waiting lookups of one function take that function's turns in rotation. One of the eight walkers is kept for the lookups of MSI-X messages, so a message never waits for a walker behind the table reads of copies. A message that finds that walker busy waits for its function's turn like any other lookup. A lookup that misses holds one of 31 places while it waits. When the places run short, they are given in turn to each function's data reads, data writes, descriptor fetches and records, one place each per round, and the others retry. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
 
 No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 
-The set of an entry depends on its function as well as on its IOVA, so functions that use the same IOVAs do not compete for one set. A new entry goes into a free way of its set, else into a used leaf that has not been used again since the set last aged, else into any used leaf, and only last into an entry still waiting for its first use. A fill that has to replace a recently used leaf ages the set, and an entry that stays unused through two ages is then replaced like a used leaf. A hit on a pointer does not count as a use, so a pointer stays as long as the walks in its region keep finding it. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB and 1 GiB regions it overlaps.
+A leaf's set is chosen from its whole page number and its function, and a pointer's from its region number and its function. When function f uses IOVA B + f x S, with S a power of two of at least 4 KiB and B a multiple of 64 x S, or when every function uses the same IOVA, the 64 leaves of that IOVA take 64 different sets. Their pointers do as well when S is at least 2 MiB. A pointer never takes the set of the first leaf of its own region. A new entry goes into a free way of its set, else into a leaf used once, else into a leaf used more than once, and only last into an entry still waiting for its first use. Among the leaves used once, and among those used more than once, a leaf not used since the set last aged goes first. A fill that has to replace a recently used leaf ages the set. An entry that stays unused through two ages is then replaced like a leaf used once, and a leaf that is not used between two ages counts as used once again. A hit on a pointer does not count as a use, so a pointer stays as long as the walks in its region keep finding it. Every entry placed, pointers included, counts against the function's LEAF_CAP, and a function at its cap replaces one of its own entries in that set or places nothing. Nothing read by a walk that an invalidation of its function has overtaken is placed. A range invalidation also removes the pointers of the 2 MiB and 1 GiB regions it overlaps.
 
 In bypass mode the IOVA is the physical address, any 64-bit value, with read and write allowed. After reset a function translates with MF_XLAT_ROOT at 0, so you must program the root or set BYPASS before the function's first copy.
 
