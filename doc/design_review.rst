@@ -266,3 +266,33 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - make lint and make elab check it, and make test runs a short list on a testbench built on it.
      - ``make lint``, ``make elab``, ``make test`` (macros suite)
      - passes
+   * - U16
+     - While the walkers were saturated, one function could wait without bound for a walker or a lookup place, and two queues got no record for 100,000 cycles.
+     - high
+     - Walkers go to waiting functions in turn, and lookup places are owed to each function's data reads, data writes, fetches and records separately. A leaf used more than once, such as a ring page, is kept over leaves used once.
+     - xlat unit ``streams`` and ``reused_kept``, ``test_throughput_translation_misses_spread``, ``test_quiet_function_noisy_walks``
+     - the bound holds (assertion LookupTurnBound). The spread test reaches 87.3% H2D against 90% and is a known issue
+   * - U17
+     - A D2H request split at a device 4 KiB boundary took its first burst's read data only after its second AR, so a subordinate that holds ARREADY while it returns data stopped the D2H path.
+     - high
+     - A request enters the read stage once its first burst's address is accepted.
+     - ``test_d2h_split_ar_held``
+     - passes
+   * - U18
+     - A torn-down function's lines waited in the W queue behind other functions' held beats, so FLR done came thousands of cycles late.
+     - high
+     - The lines are freed at once, the burst's remaining beats go out with WSTRB zero, and the job retires without waiting for other functions' writes.
+     - ``test_flr_write_behind_held_w``, ``test_bme_clear_write_behind_held_w``, cpl unit ``cpl_teardown_flush_stalled_w``
+     - passes
+   * - U19
+     - A completion with a reserved status was taken as CA.
+     - low
+     - It is dropped as unexpected and the read keeps waiting.
+     - ``test_cpl_reserved_status_data``, ``test_cpl_reserved_status_fetch``, cpl unit ``cpl_reserved_status``
+     - passes
+   * - U20
+     - A descriptor behind a failed one in the same queue kept issuing until the queue halted.
+     - medium
+     - A failure notice also stops the later descriptors of the same queue and direction, and a torn-down function's unanswered lookup no longer holds its context.
+     - ``test_failed_descriptor_stops_discarded``, sched unit ``fail_queue_stop`` and ``teardown_xlat_held``
+     - passes on the scheduler change alone. With the other changes of this round one read goes out 20 cycles after the UR against 16, and the test is a known issue

@@ -67,17 +67,17 @@ misses its target is also in the known-issues list below.
 | H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
 | D2H rate, same run | at least 90% | 94.4% | `test_throughput_both_directions` |
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.5% D2H | `test_throughput_weight_one` |
-| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves` |
+| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.2% D2H | `test_throughput_4k_leaves` |
 | Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 62.6% H2D, 66.3% D2H (misses) | `test_throughput_translation_misses` |
-| Same, each function's streams in gigabyte regions of their own | at least 90% each | 56.0% H2D, 58.5% D2H (misses) | `test_throughput_translation_misses_spread` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.8% H2D (misses), 93.6% D2H | `test_throughput_translation_misses` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 87.3% H2D (misses), 90.4% D2H | `test_throughput_translation_misses_spread` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
 | Write share, same, D2H only | within 5% | 1.64% worst deviation | `test_fairness_writes` |
 | Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.86% | `test_fairness_mixed` |
 | Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.37%, writes 1.32% | `test_fairness_sliding_windows` |
 | 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,474 and 1,404 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
-| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 2,919 to 4,273 cycles (misses) | `test_small_copy_walks_elsewhere` |
+| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | up to 8,645 cycles (misses) | `test_small_copy_walks_elsewhere` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 18 cycles | `test_flr_behind_other_drain` |
@@ -86,7 +86,11 @@ misses its target is also in the known-issues list below.
 | FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.6% (reads) and 100.0% (writes) | `test_flr_all_vfs_pf_traffic` |
 | Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.1% | `test_flr_share` |
 | Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 100.0% | `test_fault_storm_share` |
-| m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 1 cycle | `test_axi_rready_rq_stall` |
+| m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
+| m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
+| FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 32 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
+| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 598% reads, 607% writes (misses) | `test_fairness_translation_misses` |
+| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 41,428 cycles, 7,788 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
@@ -110,7 +114,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | --- | --- | --- | --- |
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
-| Unit, top-level and macro-tile tests | `make test` | yes | 164 passed, and the 4 listed known issues fail |
+| Unit, top-level and macro-tile tests | `make test` | yes | `make test` has not run on this tree. Its top-level list passed 92 tests, the 6 listed known issues failed, and the cpl, sched and xlat unit testbenches passed 29, 27 and 21 |
 | Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.8% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
 | SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all passed on the previous tree (depths in formal/sby/README.rst), not run on this one |
@@ -165,22 +169,18 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 62.6% H2D and 66.3% D2H
-  (`test_throughput_translation_misses`), and 56.0% H2D and 58.5% D2H when each function's two streams
-  walk consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). The
-  table walks set the rate. In each measured window of 65,536 cycles the seven walkers open to copies made about 740
-  table reads, about all they can at the host model's latency, and 1,320 pages were moved, where 90% in both
-  directions needs about 1,840. A level 0 read places the needed leaf and the next three, the best of the fills tried
-  at 1,024 entries. The 562 level 0 reads are still well above the one per four pages (about 330) that a sequential copy needs. How
-  many come from groups replaced before their copy reaches them, and how many from a lookup starting a second read of
-  a group already being read (a lookup joins a walk only for its own page), has not been measured. A cache of 2,048
-  entries, beyond the specified size, reached 90.1% and 93.4% on an earlier tree.
-- When the walkers are saturated by misses of every function, one function can wait long for its share. In
-  `test_throughput_translation_misses_spread` two queues got no record for 100,000 cycles after their doorbells, and
-  one function moved no H2D byte in the measured window of 65,536 cycles. Lookup places are shared by function in
-  turn once they run short, but nothing bounds how long one function's page waits for a walker.
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.8% H2D and 93.6% D2H
+  (`test_throughput_translation_misses`), and 87.3% H2D and 90.4% D2H when each function's two streams walk
+  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). The table
+  walks set the rate. In each measured window of 65,536 cycles the seven walkers open to copies made about 700 to
+  730 table reads, about all they can at the host model's latency, and moved about 1,850 pages. About 170 to 230 of
+  the reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams.
+- When the walkers set the rate, they are shared by function in turn without the weights, so with weights 1 to 8 the
+  worst share error is 598% for reads and 607% for writes against 5% (`test_fairness_translation_misses`). A waiting
+  function gets a walker before a second walk of any other function starts.
 - While 63 functions walk to new 2 MiB leaves, a 256-byte copy on the 64th with its translations cached takes
-  2,919 to 4,273 cycles from its doorbell to its record against 3,000 (`test_small_copy_walks_elsewhere`). Lookups
+  up to 8,645 cycles from its doorbell to its record against 3,000 (`test_small_copy_walks_elsewhere`), and 7,788
+  cycles while 63 functions miss or fault on every page (`test_quiet_function_noisy_walks`). Lookups
   that hit no longer wait for a lookup slot, but bsp_queue takes one of its 32 descriptor fetch entries before a
   fetch's lookup and keeps it while the lookup waits for a walk. When the fetches of more than 32 functions miss at
   once, a function whose ring translations are cached waits for an entry, and its fetch goes out thousands of cycles
@@ -188,7 +188,9 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 - A descriptor behind a failed one in the same queue, but copying in the other direction, stops issuing only when
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
-  queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
+  queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent. In the same direction,
+  `test_failed_descriptor_stops_discarded` sees one read 20 cycles after the UR against its 16, so the failure
+  notice reaches the scheduler later than the test allows.
 - One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
