@@ -78,7 +78,7 @@ module bsp_queue
 );
 
   // Queue state and registers
-  logic fetch_op_valid, fetch_ready, link_valid, link_ready, link_done;
+  logic fetch_op_valid, link_valid, link_ready, link_done;
   fetch_op_t  fetch_op;
   link_op_t   link_op;
   func_mask_t fetch_room;
@@ -153,7 +153,6 @@ module bsp_queue
       .fetch_room_i    (fetch_room),
       .fetch_cap_i     (fetch_limit),
       .fetch_allow_i   (slot_allow),
-      .fetch_ready_i   (fetch_ready),
       .fetch_op_valid_o(fetch_op_valid),
       .fetch_op_o      (fetch_op),
       .link_valid_i    (link_valid),
@@ -219,7 +218,6 @@ module bsp_queue
       .halted_i          (halted),
       .fetch_op_valid_i  (fetch_op_valid),
       .fetch_op_i        (fetch_op),
-      .fetch_ready_o     (fetch_ready),
       .fetch_room_o      (fetch_room),
       .fetch_cap_o       (fetch_cap),
       .link_valid_o      (link_valid),

@@ -18,7 +18,6 @@ module bsp_queue_fetch
     // Queue engine
     input  logic                                     fetch_op_valid_i,
     input  fetch_op_t                                fetch_op_i,
-    output logic                                     fetch_ready_o,
     output func_mask_t                               fetch_room_o,
     output logic       [NumFunc-1:0][DescCountW-1:0] fetch_cap_o,
     output logic                                     link_valid_o,
@@ -68,10 +67,16 @@ module bsp_queue_fetch
 );
 
   typedef enum logic [2:0] {
+    L_IDLE,
+    L_ADDR,
+    L_XLAT,
+    L_XWAIT,
+    L_READY,
+    L_DONE
+  } lookup_state_e;
+
+  typedef enum logic [1:0] {
     F_IDLE,
-    F_ADDR,
-    F_XLAT,
-    F_XWAIT,
     F_SEND,
     F_FLIGHT,
     F_DONE
@@ -89,36 +94,57 @@ module bsp_queue_fetch
 
   typedef logic [FetchIdW-1:0] fetch_id_t;
 
+  // Ring lookups, one per function
+  lookup_state_e [NumFunc-1:0] look_state_q;
+  queue_t [NumFunc-1:0] look_queue_q;
+  ring_index_t [NumFunc-1:0] look_index_q;
+  logic [NumFunc-1:0][DescCountW-1:0] look_count_q;
+  logic [NumFunc-1:0][63:0] look_iova_q;
+  logic [NumFunc-1:0][63:0] look_pa_q;
+  logic [NumFunc-1:0] look_epoch_q;
+  func_t [NumFunc-1:0] look_xfunc_q;
+  status_e [NumFunc-1:0] look_status_q;
+  logic [NumFunc-1:0][FetchCountW-1:0] outstanding_q;
+
   // Fetch table
   fetch_state_e [NumFetchTag-1:0] state_q;
   func_t [NumFetchTag-1:0] func_q;
   qid_t [NumFetchTag-1:0] qid_q;
   ring_index_t [NumFetchTag-1:0] index_q;
   logic [NumFetchTag-1:0][DescCountW-1:0] count_q;
-  logic [NumFetchTag-1:0][63:0] iova_q;
+  logic [NumFetchTag-1:0][63:8] iova_q;
   logic [NumFetchTag-1:0][63:0] pa_q;
   logic [NumFetchTag-1:0] epoch_q;
   func_t [NumFetchTag-1:0] xfunc_q;
   status_e [NumFetchTag-1:0] status_q;
-  logic [NumFunc-1:0][FetchCountW-1:0] outstanding_q;
 
   // Address pipeline
   logic addr_valid_q;
-  fetch_id_t addr_id_q;
+  func_t addr_func_q;
   logic [24:0] addr_low_q;
   logic [31:0] addr_high_q;
+  logic [63:0] addr_iova;
 
-  // Pickers
-  logic [NumFetchTag-1:0] idle_vec, xlat_vec, send_vec, done_vec;
-  logic idle_any, xlat_any, send_any, done_any;
-  fetch_id_t idle_id, xlat_id, send_id, done_id;
-  logic xreq_valid_q, fetch_valid_q;
-  xlat_req_t  xreq_q;
+  // Lookup pickers
+  func_mask_t xlat_vec, ready_vec, look_done_vec;
+  func_mask_t stale_vec, gate_vec, halt_vec;
+  logic xlat_any, ready_any, look_done_any;
+  func_t xlat_func, ready_func, look_done_func;
+  func_t xlat_ptr_q, ready_ptr_q, look_done_ptr_q;
+  logic xreq_valid_q;
+  xlat_req_t xreq_q;
+  logic xreq_load, take_entry;
+
+  // Fetch pickers
+  logic [NumFetchTag-1:0] idle_vec, send_vec, done_vec;
+  logic idle_any, send_any, done_any;
+  fetch_id_t idle_id, send_id, done_id;
+  logic fetch_valid_q;
   fetch_req_t fetch_q;
-  logic xreq_load, send_load, send_fail;
+  logic send_load, send_fail;
 
   // Translation result
-  fetch_id_t rsp_id;
+  func_t rsp_func;
   logic [63:0] rsp_pa;
 
   // Landing buffer
@@ -130,12 +156,22 @@ module bsp_queue_fetch
 
   // Intake
   intake_state_e intake_q;
+  logic cur_look_q, prefer_look_q;
   fetch_id_t cur_id_q;
+  func_t cur_func_q;
+  qid_t cur_qid_q;
+  ring_index_t cur_base_q;
+  logic [DescCountW-1:0] cur_count_q;
+  status_e cur_status_q;
   logic [DescCountW-1:0] cur_j_q;
   logic cur_odd_q;
   logic discard_rest_q, stop_q;
   slot_t first_slot_q, last_slot_q;
   ring_index_t cur_index;
+  logic pick_any, pick_look;
+  func_t pick_func;
+  qid_t pick_qid;
+  status_e pick_status;
   // The last descriptor word is reserved and not checked
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t desc;
@@ -145,7 +181,7 @@ module bsp_queue_fetch
   logic intake_free;
   dev_off_t dev_off;
 
-  // Find the lowest entry in each state
+  // Find the lowest entry in a fetch table state
   function automatic fetch_id_t lowest(logic [NumFetchTag-1:0] vec);
     fetch_id_t result;
     result = '0;
@@ -155,36 +191,84 @@ module bsp_queue_fetch
     return result;
   endfunction
 
+  // Sort the lookups. A translated lookup is checked again before it takes a fetch entry, and one
+  // that holds an old epoch is looked up again, so the barrier never waits for a free entry.
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      xlat_vec[f] = look_state_q[f] == L_XLAT && !func_teardown_i[f];
+      gate_vec[f] = look_state_q[f] == L_READY && (func_teardown_i[f] || !func_bme_i[f]);
+      stale_vec[f] = look_state_q[f] == L_READY && look_epoch_q[f] != epoch_i[f];
+      halt_vec[f] = look_state_q[f] == L_READY && halted_i[qid(func_t'(f), look_queue_q[f])];
+      ready_vec[f] = look_state_q[f] == L_READY && !gate_vec[f] && !stale_vec[f] && !halt_vec[f];
+      look_done_vec[f] = look_state_q[f] == L_DONE;
+    end
+  end
+
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
+  ) u_xlat_rr (
+      .clk_i,
+      .rst_ni,
+      .req_i  (xlat_vec),
+      .ptr_i  (xlat_ptr_q),
+      .valid_o(xlat_any),
+      .grant_o(),
+      .index_o(xlat_func)
+  );
+
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
+  ) u_ready_rr (
+      .clk_i,
+      .rst_ni,
+      .req_i  (ready_vec),
+      .ptr_i  (ready_ptr_q),
+      .valid_o(ready_any),
+      .grant_o(),
+      .index_o(ready_func)
+  );
+
+  bsp_rr_arb #(
+      .NumReq(NumFunc)
+  ) u_done_rr (
+      .clk_i,
+      .rst_ni,
+      .req_i  (look_done_vec),
+      .ptr_i  (look_done_ptr_q),
+      .valid_o(look_done_any),
+      .grant_o(),
+      .index_o(look_done_func)
+  );
+
+  // Sort the fetch table
   always_comb begin
     for (int i = 0; i < NumFetchTag; i++) begin
       idle_vec[i] = state_q[i] == F_IDLE;
-      xlat_vec[i] = state_q[i] == F_XLAT && !func_teardown_i[func_q[i]];
       send_vec[i] = state_q[i] == F_SEND;
       done_vec[i] = state_q[i] == F_DONE;
     end
     idle_any = |idle_vec;
-    xlat_any = |xlat_vec;
     send_any = |send_vec;
     done_any = |done_vec;
     idle_id  = lowest(idle_vec);
-    xlat_id  = lowest(xlat_vec);
     send_id  = lowest(send_vec);
     done_id  = lowest(done_vec);
   end
 
-  // Translate the leaf address of a fetch
-  assign rsp_id = fetch_id_t'(xrsp_i.id);
+  // Translate the leaf address of a ring lookup
+  assign rsp_func = func_t'(xrsp_i.id);
   always_comb begin
     unique case (xrsp_i.leaf.size)
-      LEAF_4K: rsp_pa = {xrsp_i.leaf.pa_page, iova_q[rsp_id][11:0]};
-      LEAF_2M: rsp_pa = {xrsp_i.leaf.pa_page[63:21], iova_q[rsp_id][20:0]};
-      LEAF_1G: rsp_pa = {xrsp_i.leaf.pa_page[63:30], iova_q[rsp_id][29:0]};
-      default: rsp_pa = iova_q[rsp_id];
+      LEAF_4K: rsp_pa = {xrsp_i.leaf.pa_page, look_iova_q[rsp_func][11:0]};
+      LEAF_2M: rsp_pa = {xrsp_i.leaf.pa_page[63:21], look_iova_q[rsp_func][20:0]};
+      LEAF_1G: rsp_pa = {xrsp_i.leaf.pa_page[63:30], look_iova_q[rsp_func][29:0]};
+      default: rsp_pa = look_iova_q[rsp_func];
     endcase
   end
 
-  // Offer a translation request and a fetch
+  // Offer a lookup, give a translated lookup a fetch entry and offer a fetch
   assign xreq_load = xlat_any && (!xreq_valid_q || xreq_ready_i);
+  assign take_entry = ready_any && idle_any;
   assign send_fail = send_any && (func_teardown_i[func_q[send_id]] || !func_bme_i[func_q[send_id]]);
   assign send_load = send_any && !send_fail && (!fetch_valid_q || fetch_ready_i);
 
@@ -198,11 +282,11 @@ module bsp_queue_fetch
       if (xreq_load) begin
         xreq_valid_q <= 1'b1;
         xreq_q <= '{
-            func: func_q[xlat_id],
-            qnum: qid_queue(qid_q[xlat_id]),
-            iova: iova_q[xlat_id],
+            func: xlat_func,
+            qnum: look_queue_q[xlat_func],
+            iova: look_iova_q[xlat_func],
             write: 1'b0,
-            id: XlatIdW'(xlat_id)
+            id: XlatIdW'(xlat_func)
         };
       end else if (xreq_ready_i) begin
         xreq_valid_q <= 1'b0;
@@ -229,22 +313,103 @@ module bsp_queue_fetch
   assign xreq_o = xreq_q;
   assign fetch_valid_o = fetch_valid_q;
   assign fetch_o = fetch_q;
-  assign fetch_ready_o = idle_any;
+
+  // Advance the round-robin pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlat_ptr_q <= '0;
+      ready_ptr_q <= '0;
+      look_done_ptr_q <= '0;
+    end else begin
+      if (xreq_load) xlat_ptr_q <= xlat_func + 1'b1;
+      if (take_entry) ready_ptr_q <= ready_func + 1'b1;
+      if (intake_q == I_IDLE && pick_look) look_done_ptr_q <= look_done_func + 1'b1;
+    end
+  end
 
   // Add the ring offset in two steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_valid_q <= 1'b0;
-      addr_id_q <= '0;
+      addr_func_q <= '0;
       addr_low_q <= '0;
       addr_high_q <= '0;
     end else begin
       addr_valid_q <= fetch_op_valid_i;
       if (fetch_op_valid_i) begin
-        addr_id_q   <= idle_id;
+        addr_func_q <= fetch_op_i.func;
         addr_low_q  <= {1'b0, fetch_op_i.base[23:0]} + 25'(fetch_op_i.index[15:3]);
         addr_high_q <= fetch_op_i.base[55:24];
       end
+    end
+  end
+
+  assign addr_iova = {
+    addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], look_index_q[addr_func_q][2:0], 5'b0
+  };
+
+  // Step the lookups
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_state_q <= '{default: L_IDLE};
+      look_queue_q <= '0;
+      look_index_q <= '0;
+      look_count_q <= '0;
+      look_iova_q <= '0;
+      look_pa_q <= '0;
+      look_epoch_q <= '0;
+      look_xfunc_q <= '0;
+      look_status_q <= '{default: ST_OK};
+    end else begin
+      if (fetch_op_valid_i) begin
+        look_state_q[fetch_op_i.func] <= L_ADDR;
+        look_queue_q[fetch_op_i.func] <= qid_queue(fetch_op_i.qid);
+        look_index_q[fetch_op_i.func] <= fetch_op_i.index;
+        look_count_q[fetch_op_i.func] <= fetch_op_i.count;
+        look_status_q[fetch_op_i.func] <= ST_OK;
+      end
+
+      if (addr_valid_q) begin
+        look_state_q[addr_func_q] <= L_XLAT;
+        look_iova_q[addr_func_q]  <= addr_iova;
+      end
+
+      if (xreq_load) look_state_q[xlat_func] <= L_XWAIT;
+
+      if (xrsp_valid_i) begin
+        if (xrsp_i.retry) begin
+          look_state_q[rsp_func] <= L_XLAT;
+        end else if (xrsp_i.fault != XF_NONE || !xrsp_i.leaf.read
+                     || xrsp_i.leaf.func != rsp_func) begin
+          look_state_q[rsp_func]  <= L_DONE;
+          look_status_q[rsp_func] <= ST_XLAT_FAULT;
+        end else begin
+          look_state_q[rsp_func] <= L_READY;
+          look_pa_q[rsp_func] <= rsp_pa;
+          look_epoch_q[rsp_func] <= xrsp_i.leaf.epoch;
+          look_xfunc_q[rsp_func] <= xrsp_i.leaf.func;
+        end
+      end
+
+      // End a lookup of a function in teardown before it starts, because a fresh table walk
+      // would hold the teardown for several host round trips
+      for (int f = 0; f < NumFunc; f++) begin
+        if (look_state_q[f] == L_XLAT && func_teardown_i[f]) begin
+          look_state_q[f]  <= L_DONE;
+          look_status_q[f] <= ST_GATE_DROP;
+        end
+        if (gate_vec[f]) begin
+          look_state_q[f]  <= L_DONE;
+          look_status_q[f] <= ST_GATE_DROP;
+        end else if (stale_vec[f]) begin
+          look_state_q[f] <= L_XLAT;
+        end else if (halt_vec[f]) begin
+          look_state_q[f] <= L_DONE;
+        end
+      end
+
+      if (take_entry) look_state_q[ready_func] <= L_IDLE;
+      if (intake_free && cur_look_q) look_state_q[cur_func_q] <= L_IDLE;
     end
   end
 
@@ -262,46 +427,17 @@ module bsp_queue_fetch
       xfunc_q <= '0;
       status_q <= '{default: ST_OK};
     end else begin
-      if (fetch_op_valid_i) begin
-        state_q[idle_id] <= F_ADDR;
-        func_q[idle_id] <= fetch_op_i.func;
-        qid_q[idle_id] <= fetch_op_i.qid;
-        index_q[idle_id] <= fetch_op_i.index;
-        count_q[idle_id] <= fetch_op_i.count;
+      if (take_entry) begin
+        state_q[idle_id] <= F_SEND;
+        func_q[idle_id] <= ready_func;
+        qid_q[idle_id] <= qid(ready_func, look_queue_q[ready_func]);
+        index_q[idle_id] <= look_index_q[ready_func];
+        count_q[idle_id] <= look_count_q[ready_func];
+        iova_q[idle_id] <= look_iova_q[ready_func][63:8];
+        pa_q[idle_id] <= look_pa_q[ready_func];
+        epoch_q[idle_id] <= look_epoch_q[ready_func];
+        xfunc_q[idle_id] <= look_xfunc_q[ready_func];
         status_q[idle_id] <= ST_OK;
-      end
-
-      if (addr_valid_q) begin
-        state_q[addr_id_q] <= F_XLAT;
-        iova_q[addr_id_q] <= {
-          addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], index_q[addr_id_q][2:0], 5'b0
-        };
-      end
-
-      if (xreq_load) state_q[xlat_id] <= F_XWAIT;
-
-      if (xrsp_valid_i) begin
-        if (xrsp_i.retry) begin
-          state_q[rsp_id] <= F_XLAT;
-        end else if (xrsp_i.fault != XF_NONE || !xrsp_i.leaf.read
-                     || xrsp_i.leaf.func != func_q[rsp_id]) begin
-          state_q[rsp_id]  <= F_DONE;
-          status_q[rsp_id] <= ST_XLAT_FAULT;
-        end else begin
-          state_q[rsp_id] <= F_SEND;
-          pa_q[rsp_id] <= rsp_pa;
-          epoch_q[rsp_id] <= xrsp_i.leaf.epoch;
-          xfunc_q[rsp_id] <= xrsp_i.leaf.func;
-        end
-      end
-
-      // End a fetch of a function in teardown before its lookup, because a fresh table walk
-      // would hold the teardown for several host round trips
-      for (int i = 0; i < NumFetchTag; i++) begin
-        if (state_q[i] == F_XLAT && func_teardown_i[func_q[i]]) begin
-          state_q[i]  <= F_DONE;
-          status_q[i] <= ST_GATE_DROP;
-        end
       end
 
       // A fetch that would fail the gate is ended here, so it never waits for data
@@ -317,7 +453,7 @@ module bsp_queue_fetch
         status_q[cpl_id] <= fetch_cpl_i.err ? fetch_cpl_i.status : ST_OK;
       end
 
-      if (intake_free) state_q[cur_id_q] <= F_IDLE;
+      if (intake_free && !cur_look_q) state_q[cur_id_q] <= F_IDLE;
     end
   end
 
@@ -329,14 +465,15 @@ module bsp_queue_fetch
       for (int f = 0; f < NumFunc; f++) begin
         outstanding_q[f] <= outstanding_q[f]
                             + FetchCountW'(fetch_op_valid_i && fetch_op_i.func == func_t'(f))
-                            - FetchCountW'(intake_free && func_q[cur_id_q] == func_t'(f));
+                            - FetchCountW'(intake_free && cur_func_q == func_t'(f));
       end
     end
   end
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
-      fetch_room_o[f] = outstanding_q[f] < FetchCountW'(FetchMaxPerFunc) && slot_avail_i[f] != '0;
+      fetch_room_o[f] = look_state_q[f] == L_IDLE
+                     && outstanding_q[f] < FetchCountW'(FetchMaxPerFunc) && slot_avail_i[f] != '0;
       busy_o[f] = outstanding_q[f] != '0;
     end
   end
@@ -379,7 +516,7 @@ module bsp_queue_fetch
   );
 
   // Check the descriptor read back
-  assign cur_index   = index_q[cur_id_q] + RingIndexW'(cur_j_q);
+  assign cur_index   = cur_base_q + RingIndexW'(cur_j_q);
   assign land_rd_en  = intake_q == I_READ;
   assign land_rd_row = {cur_id_q, cur_index[2:1]};
 
@@ -388,17 +525,40 @@ module bsp_queue_fetch
     desc_bad = desc.dir > 2'd1 || desc.ctrl_rsvd != '0;
     desc_zero = desc.length == '0;
     desc_keep = !desc_bad && !desc_zero && !discard_rest_q;
-    desc_addr = {iova_q[cur_id_q][63:8], cur_index[2:0], 5'b0};
+    desc_addr = {iova_q[cur_id_q], cur_index[2:0], 5'b0};
 
     // Mark an offset past the device address width
     dev_off = {desc.dev_off[63:DevAddrW] != '0, desc.dev_off[DevAddrW-1:0]};
+  end
+
+  // Pick the next entry for intake. Ended lookups and ended fetches take turns, so neither kind
+  // waits behind a run of the other.
+  always_comb begin
+    pick_any = done_any || look_done_any;
+    pick_look = look_done_any && (!done_any || prefer_look_q);
+    if (pick_look) begin
+      pick_func = look_done_func;
+      pick_qid = qid(look_done_func, look_queue_q[look_done_func]);
+      pick_status = look_status_q[look_done_func];
+    end else begin
+      pick_func = func_q[done_id];
+      pick_qid = qid_q[done_id];
+      pick_status = status_q[done_id];
+    end
   end
 
   // Step the intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       intake_q <= I_IDLE;
+      cur_look_q <= 1'b0;
+      prefer_look_q <= 1'b0;
       cur_id_q <= '0;
+      cur_func_q <= '0;
+      cur_qid_q <= '0;
+      cur_base_q <= '0;
+      cur_count_q <= '0;
+      cur_status_q <= ST_OK;
       cur_j_q <= '0;
       cur_odd_q <= 1'b0;
       discard_rest_q <= 1'b0;
@@ -408,15 +568,21 @@ module bsp_queue_fetch
     end else begin
       unique case (intake_q)
         I_IDLE: begin
-          if (done_any) begin
+          if (pick_any) begin
+            cur_look_q <= pick_look;
+            prefer_look_q <= !pick_look;
             cur_id_q <= done_id;
+            cur_func_q <= pick_func;
+            cur_qid_q <= pick_qid;
+            cur_base_q <= pick_look ? look_index_q[look_done_func] : index_q[done_id];
+            cur_count_q <= pick_look ? look_count_q[look_done_func] : count_q[done_id];
+            cur_status_q <= pick_status;
             cur_j_q <= '0;
             discard_rest_q <= 1'b0;
             stop_q <= 1'b0;
-            if (status_q[done_id] != ST_OK) intake_q <= I_MARK;
-            else if (func_teardown_i[func_q[done_id]] || halted_i[qid_q[done_id]]) begin
-              intake_q <= I_DROP;
-            end else intake_q <= I_READ;
+            if (pick_status != ST_OK) intake_q <= I_MARK;
+            else if (func_teardown_i[pick_func] || halted_i[pick_qid]) intake_q <= I_DROP;
+            else intake_q <= I_READ;
           end
         end
         I_READ: begin
@@ -432,7 +598,7 @@ module bsp_queue_fetch
               stop_q <= 1'b1;
             end
             cur_j_q  <= cur_j_q + 1'b1;
-            intake_q <= (cur_j_q + 1'b1 == count_q[cur_id_q]) ? I_LINK : I_READ;
+            intake_q <= (cur_j_q + 1'b1 == cur_count_q) ? I_LINK : I_READ;
           end
         end
         I_MARK: begin
@@ -462,23 +628,18 @@ module bsp_queue_fetch
     slot_write_valid_o = 1'b0;
     slot_write_o = '0;
     slot_write_o.slot = alloc_slot_i;
-    slot_write_o.qid = qid_q[cur_id_q];
+    slot_write_o.qid = cur_qid_q;
     slot_write_o.index = cur_index;
     append_valid_o = 1'b0;
-    append_ctx_o = ctx_t'({desc.dir[0], func_q[cur_id_q]});
+    append_ctx_o = ctx_t'({desc.dir[0], cur_func_q});
     append_slot_o = alloc_slot_i;
     chain_valid_o = 1'b0;
     chain_prev_o = last_slot_q;
     chain_next_o = alloc_slot_i;
     unreserve_valid_o = 1'b0;
-    unreserve_o = '{func: func_q[cur_id_q], count: count_q[cur_id_q]};
+    unreserve_o = '{func: cur_func_q, count: cur_count_q};
     fault_valid_o = 1'b0;
-    fault_o = '{
-        func: func_q[cur_id_q],
-        qnum: qid_queue(qid_q[cur_id_q]),
-        kind: FK_DESC,
-        addr: desc_addr
-    };
+    fault_o = '{func: cur_func_q, qnum: qid_queue(cur_qid_q), kind: FK_DESC, addr: desc_addr};
 
     if (intake_q == I_PROC && alloc_valid_i) begin
       alloc_take_o = 1'b1;
@@ -500,11 +661,11 @@ module bsp_queue_fetch
     if (intake_q == I_MARK && alloc_valid_i) begin
       alloc_take_o = 1'b1;
       slot_write_valid_o = 1'b1;
-      slot_write_o.index = index_q[cur_id_q];
+      slot_write_o.index = cur_base_q;
       slot_write_o.done = 1'b1;
-      slot_write_o.status = status_q[cur_id_q];
-      unreserve_valid_o = count_q[cur_id_q] > 1;
-      unreserve_o.count = count_q[cur_id_q] - 1'b1;
+      slot_write_o.status = cur_status_q;
+      unreserve_valid_o = cur_count_q > 1;
+      unreserve_o.count = cur_count_q - 1'b1;
     end
 
     if (intake_q == I_DROP) unreserve_valid_o = 1'b1;
@@ -512,8 +673,8 @@ module bsp_queue_fetch
 
   assign link_valid_o = intake_q == I_LINK;
   assign link_o = '{
-          qid: qid_q[cur_id_q],
-          has_slot: cur_j_q != '0 || status_q[cur_id_q] != ST_OK,
+          qid: cur_qid_q,
+          has_slot: cur_j_q != '0 || cur_status_q != ST_OK,
           stop: stop_q,
           first: first_slot_q,
           last: last_slot_q
@@ -531,12 +692,34 @@ module bsp_queue_fetch
   end
 
 `ifndef SYNTHESIS
+  // Count what each function holds, lookup and fetch entries together
+  logic [NumFunc-1:0][FetchCountW:0] held_count;
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      held_count[f] = (FetchCountW + 1)'(look_state_q[f] != L_IDLE);
+      for (int i = 0; i < NumFetchTag; i++) begin
+        if (state_q[i] != F_IDLE && func_q[i] == func_t'(f)) held_count[f] += 1'b1;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_held
+    `BSP_ASSERT(FetchHeldCount, held_count[f] == (FetchCountW + 1)'(outstanding_q[f]))
+  end
+
   `BSP_ASSERT_STABLE(FetchXreqStable, xreq_valid_o, xreq_ready_i, xreq_o)
   `BSP_ASSERT_STABLE(FetchReqStable, fetch_valid_o, fetch_ready_i, fetch_o)
-  `BSP_ASSERT(FetchOpHasId, fetch_op_valid_i |-> idle_any)
-  `BSP_ASSERT(FetchRspWaiting, xrsp_valid_i |-> state_q[rsp_id] == F_XWAIT)
+  `BSP_ASSERT(FetchOpLookupFree, fetch_op_valid_i |-> look_state_q[fetch_op_i.func] == L_IDLE)
+  `BSP_ASSERT(FetchOpOwnQueue, fetch_op_valid_i |-> qid_func(fetch_op_i.qid) == fetch_op_i.func)
+  `BSP_ASSERT(FetchAddrPending, addr_valid_q |-> look_state_q[addr_func_q] == L_ADDR)
+  `BSP_ASSERT(FetchRspWaiting, xrsp_valid_i |-> look_state_q[rsp_func] == L_XWAIT)
+  `BSP_ASSERT(FetchEntryCurrent,
+              take_entry |-> look_epoch_q[ready_func] == epoch_i[ready_func] && func_bme_i[ready_func])
   `BSP_ASSERT(FetchCplInFlight, fetch_cpl_valid_i |-> state_q[cpl_id] == F_FLIGHT)
-  `BSP_ASSERT(FetchFreeOnce, intake_free |-> state_q[cur_id_q] == F_DONE)
+  `BSP_ASSERT(FetchFreeOnce,
+              intake_free |-> (cur_look_q ? look_state_q[cur_func_q] == L_DONE
+                                          : state_q[cur_id_q] == F_DONE))
+  `BSP_ASSERT(FetchLookupNoData, intake_q == I_READ || intake_q == I_PROC |-> !cur_look_q)
   `BSP_ASSERT(FetchSlotReserved, intake_q == I_PROC || intake_q == I_MARK |-> alloc_valid_i)
   `BSP_ASSERT(
       FetchCountRange,

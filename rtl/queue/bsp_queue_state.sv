@@ -27,7 +27,6 @@ module bsp_queue_state
     input  func_mask_t                               fetch_room_i,
     input  logic       [NumFunc-1:0][DescCountW-1:0] fetch_cap_i,
     input  logic       [NumFunc-1:0][SlotCountW-1:0] fetch_allow_i,
-    input  logic                                     fetch_ready_i,
     output logic                                     fetch_op_valid_o,
     output fetch_op_t                                fetch_op_o,
 
@@ -293,7 +292,7 @@ module bsp_queue_state
         link_ready_o = 1'b1;
       end else if (pick_valid && eligible[pick_qid] && func_ok[qid_func(
               pick_qid
-          )] && fetch_ready_i && fetch_cooldown_q == '0) begin
+          )] && fetch_cooldown_q == '0) begin
         a_fire = 1'b1;
         a_op = QOP_FETCH;
         a_qid = pick_qid;
