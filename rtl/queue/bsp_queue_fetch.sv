@@ -92,18 +92,33 @@ module bsp_queue_fetch
     I_LWAIT
   } intake_state_e;
 
-  typedef logic [FetchIdW-1:0] fetch_id_t;
+  // Lookup entries: entry f belongs to function f, and the shared ones follow
+  localparam int unsigned LookShared = NumFetchTag / 2;
+  localparam int unsigned NumLook = NumFunc + LookShared;
+  localparam int unsigned LookIdW = $clog2(NumLook);
+  localparam int unsigned SharedIdW = $clog2(LookShared);
 
-  // Ring lookups, one per function
-  lookup_state_e [NumFunc-1:0] look_state_q;
-  queue_t [NumFunc-1:0] look_queue_q;
-  ring_index_t [NumFunc-1:0] look_index_q;
-  logic [NumFunc-1:0][DescCountW-1:0] look_count_q;
-  logic [NumFunc-1:0][63:0] look_iova_q;
-  logic [NumFunc-1:0][63:0] look_pa_q;
-  logic [NumFunc-1:0] look_epoch_q;
-  func_t [NumFunc-1:0] look_xfunc_q;
-  status_e [NumFunc-1:0] look_status_q;
+  typedef logic [FetchIdW-1:0] fetch_id_t;
+  typedef logic [LookIdW-1:0] look_id_t;
+
+  // Ring lookups
+  lookup_state_e [NumLook-1:0] look_state_q;
+  func_t [LookShared-1:0] shared_func_q;
+  queue_t [NumLook-1:0] look_queue_q;
+  ring_index_t [NumLook-1:0] look_index_q;
+  logic [NumLook-1:0][DescCountW-1:0] look_count_q;
+  logic [NumLook-1:0][63:0] look_iova_q;
+  logic [NumLook-1:0][HostAddrW-1:PageShift] look_page_q;
+  leaf_size_e [NumLook-1:0] look_size_q;
+  logic [NumLook-1:0] look_epoch_q;
+  func_t [NumLook-1:0] look_xfunc_q;
+  status_e [NumLook-1:0] look_status_q;
+  func_t [NumLook-1:0] look_func;
+  logic [NumLook-1:0] look_teardown, look_bme, look_epoch_now;
+  logic [LookShared-1:0] shared_free_vec;
+  logic shared_free_any;
+  logic [SharedIdW-1:0] shared_free_id;
+  look_id_t op_id;
   logic [NumFunc-1:0][FetchCountW-1:0] outstanding_q;
 
   // Fetch table
@@ -120,17 +135,17 @@ module bsp_queue_fetch
 
   // Address pipeline
   logic addr_valid_q;
-  func_t addr_func_q;
+  look_id_t addr_id_q;
   logic [24:0] addr_low_q;
   logic [31:0] addr_high_q;
   logic [63:0] addr_iova;
 
   // Lookup pickers
-  func_mask_t xlat_vec, ready_vec, look_done_vec;
-  func_mask_t stale_vec, gate_vec, halt_vec;
+  logic [NumLook-1:0] xlat_vec, ready_vec, look_done_vec, stale_vec, gate_vec;
   logic xlat_any, ready_any, look_done_any;
-  func_t xlat_func, ready_func, look_done_func;
-  func_t xlat_ptr_q, ready_ptr_q, look_done_ptr_q;
+  look_id_t xlat_id, ready_id, look_done_id;
+  look_id_t xlat_ptr_q, ready_ptr_q, look_done_ptr_q;
+  func_t ready_func;
   logic xreq_valid_q;
   xlat_req_t xreq_q;
   logic xreq_load, take_entry;
@@ -144,8 +159,8 @@ module bsp_queue_fetch
   logic send_load, send_fail;
 
   // Translation result
-  func_t rsp_func;
-  logic [63:0] rsp_pa;
+  look_id_t rsp_id;
+  logic [63:0] ready_pa;
 
   // Landing buffer
   logic [LandRowW-1:0] land_wr_row, land_rd_row;
@@ -158,6 +173,7 @@ module bsp_queue_fetch
   intake_state_e intake_q;
   logic cur_look_q, prefer_look_q;
   fetch_id_t cur_id_q;
+  look_id_t cur_look_id_q;
   func_t cur_func_q;
   qid_t cur_qid_q;
   ring_index_t cur_base_q;
@@ -191,21 +207,43 @@ module bsp_queue_fetch
     return result;
   endfunction
 
-  // Sort the lookups. A translated lookup is checked again before it takes a fetch entry, and one
-  // that holds an old epoch is looked up again, so the barrier never waits for a free entry.
+  // Give each lookup entry its function and that function's state
   always_comb begin
-    for (int f = 0; f < NumFunc; f++) begin
-      xlat_vec[f] = look_state_q[f] == L_XLAT && !func_teardown_i[f];
-      gate_vec[f] = look_state_q[f] == L_READY && (func_teardown_i[f] || !func_bme_i[f]);
-      stale_vec[f] = look_state_q[f] == L_READY && look_epoch_q[f] != epoch_i[f];
-      halt_vec[f] = look_state_q[f] == L_READY && halted_i[qid(func_t'(f), look_queue_q[f])];
-      ready_vec[f] = look_state_q[f] == L_READY && !gate_vec[f] && !stale_vec[f] && !halt_vec[f];
-      look_done_vec[f] = look_state_q[f] == L_DONE;
+    for (int f = 0; f < NumFunc; f++) look_func[f] = func_t'(f);
+    for (int s = 0; s < LookShared; s++) look_func[NumFunc+s] = shared_func_q[s];
+    for (int e = 0; e < NumLook; e++) begin
+      look_teardown[e] = func_teardown_i[look_func[e]];
+      look_bme[e] = func_bme_i[look_func[e]];
+      look_epoch_now[e] = epoch_i[look_func[e]];
     end
   end
 
+  // Sort the lookups. A translated lookup is checked again before it takes a fetch entry, and one
+  // that holds an old epoch is looked up again, so the barrier never waits for a free entry.
+  always_comb begin
+    for (int e = 0; e < NumLook; e++) begin
+      xlat_vec[e] = look_state_q[e] == L_XLAT && !look_teardown[e];
+      gate_vec[e] = look_state_q[e] == L_READY && (look_teardown[e] || !look_bme[e]);
+      stale_vec[e] = look_state_q[e] == L_READY && look_epoch_q[e] != look_epoch_now[e];
+      ready_vec[e] = look_state_q[e] == L_READY && !gate_vec[e] && !stale_vec[e];
+      look_done_vec[e] = look_state_q[e] == L_DONE;
+    end
+  end
+
+  // Place a new fetch in its function's own entry, or else in the lowest free shared one
+  always_comb begin
+    shared_free_id = '0;
+    for (int s = LookShared - 1; s >= 0; s--) begin
+      shared_free_vec[s] = look_state_q[NumFunc+s] == L_IDLE;
+      if (shared_free_vec[s]) shared_free_id = SharedIdW'(s);
+    end
+    shared_free_any = shared_free_vec != '0;
+    op_id = (look_state_q[fetch_op_i.func] == L_IDLE) ? look_id_t'(fetch_op_i.func)
+                                                      : look_id_t'(NumFunc + 32'(shared_free_id));
+  end
+
   bsp_rr_arb #(
-      .NumReq(NumFunc)
+      .NumReq(NumLook)
   ) u_xlat_rr (
       .clk_i,
       .rst_ni,
@@ -213,11 +251,11 @@ module bsp_queue_fetch
       .ptr_i  (xlat_ptr_q),
       .valid_o(xlat_any),
       .grant_o(),
-      .index_o(xlat_func)
+      .index_o(xlat_id)
   );
 
   bsp_rr_arb #(
-      .NumReq(NumFunc)
+      .NumReq(NumLook)
   ) u_ready_rr (
       .clk_i,
       .rst_ni,
@@ -225,11 +263,11 @@ module bsp_queue_fetch
       .ptr_i  (ready_ptr_q),
       .valid_o(ready_any),
       .grant_o(),
-      .index_o(ready_func)
+      .index_o(ready_id)
   );
 
   bsp_rr_arb #(
-      .NumReq(NumFunc)
+      .NumReq(NumLook)
   ) u_done_rr (
       .clk_i,
       .rst_ni,
@@ -237,8 +275,10 @@ module bsp_queue_fetch
       .ptr_i  (look_done_ptr_q),
       .valid_o(look_done_any),
       .grant_o(),
-      .index_o(look_done_func)
+      .index_o(look_done_id)
   );
+
+  assign ready_func = look_func[ready_id];
 
   // Sort the fetch table
   always_comb begin
@@ -255,14 +295,14 @@ module bsp_queue_fetch
     done_id  = lowest(done_vec);
   end
 
-  // Translate the leaf address of a ring lookup
-  assign rsp_func = func_t'(xrsp_i.id);
+  // Translate the ring address of the lookup that takes a fetch entry
+  assign rsp_id = look_id_t'(xrsp_i.id);
   always_comb begin
-    unique case (xrsp_i.leaf.size)
-      LEAF_4K: rsp_pa = {xrsp_i.leaf.pa_page, look_iova_q[rsp_func][11:0]};
-      LEAF_2M: rsp_pa = {xrsp_i.leaf.pa_page[63:21], look_iova_q[rsp_func][20:0]};
-      LEAF_1G: rsp_pa = {xrsp_i.leaf.pa_page[63:30], look_iova_q[rsp_func][29:0]};
-      default: rsp_pa = look_iova_q[rsp_func];
+    unique case (look_size_q[ready_id])
+      LEAF_4K: ready_pa = {look_page_q[ready_id], look_iova_q[ready_id][11:0]};
+      LEAF_2M: ready_pa = {look_page_q[ready_id][63:21], look_iova_q[ready_id][20:0]};
+      LEAF_1G: ready_pa = {look_page_q[ready_id][63:30], look_iova_q[ready_id][29:0]};
+      default: ready_pa = look_iova_q[ready_id];
     endcase
   end
 
@@ -282,11 +322,11 @@ module bsp_queue_fetch
       if (xreq_load) begin
         xreq_valid_q <= 1'b1;
         xreq_q <= '{
-            func: xlat_func,
-            qnum: look_queue_q[xlat_func],
-            iova: look_iova_q[xlat_func],
+            func: look_func[xlat_id],
+            qnum: look_queue_q[xlat_id],
+            iova: look_iova_q[xlat_id],
             write: 1'b0,
-            id: XlatIdW'(xlat_func)
+            id: XlatIdW'(xlat_id)
         };
       end else if (xreq_ready_i) begin
         xreq_valid_q <= 1'b0;
@@ -321,9 +361,9 @@ module bsp_queue_fetch
       ready_ptr_q <= '0;
       look_done_ptr_q <= '0;
     end else begin
-      if (xreq_load) xlat_ptr_q <= xlat_func + 1'b1;
-      if (take_entry) ready_ptr_q <= ready_func + 1'b1;
-      if (intake_q == I_IDLE && pick_look) look_done_ptr_q <= look_done_func + 1'b1;
+      if (xreq_load) xlat_ptr_q <= xlat_id + 1'b1;
+      if (take_entry) ready_ptr_q <= ready_id + 1'b1;
+      if (intake_q == I_IDLE && pick_look) look_done_ptr_q <= look_done_id + 1'b1;
     end
   end
 
@@ -331,13 +371,13 @@ module bsp_queue_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_valid_q <= 1'b0;
-      addr_func_q <= '0;
+      addr_id_q <= '0;
       addr_low_q <= '0;
       addr_high_q <= '0;
     end else begin
       addr_valid_q <= fetch_op_valid_i;
       if (fetch_op_valid_i) begin
-        addr_func_q <= fetch_op_i.func;
+        addr_id_q   <= op_id;
         addr_low_q  <= {1'b0, fetch_op_i.base[23:0]} + 25'(fetch_op_i.index[15:3]);
         addr_high_q <= fetch_op_i.base[55:24];
       end
@@ -345,71 +385,70 @@ module bsp_queue_fetch
   end
 
   assign addr_iova = {
-    addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], look_index_q[addr_func_q][2:0], 5'b0
+    addr_high_q + 32'(addr_low_q[24]), addr_low_q[23:0], look_index_q[addr_id_q][2:0], 5'b0
   };
 
   // Step the lookups
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_state_q <= '{default: L_IDLE};
+      shared_func_q <= '0;
       look_queue_q <= '0;
       look_index_q <= '0;
       look_count_q <= '0;
       look_iova_q <= '0;
-      look_pa_q <= '0;
+      look_page_q <= '0;
+      look_size_q <= '{default: LEAF_4K};
       look_epoch_q <= '0;
       look_xfunc_q <= '0;
       look_status_q <= '{default: ST_OK};
     end else begin
       if (fetch_op_valid_i) begin
-        look_state_q[fetch_op_i.func] <= L_ADDR;
-        look_queue_q[fetch_op_i.func] <= qid_queue(fetch_op_i.qid);
-        look_index_q[fetch_op_i.func] <= fetch_op_i.index;
-        look_count_q[fetch_op_i.func] <= fetch_op_i.count;
-        look_status_q[fetch_op_i.func] <= ST_OK;
+        look_state_q[op_id] <= L_ADDR;
+        look_queue_q[op_id] <= qid_queue(fetch_op_i.qid);
+        look_index_q[op_id] <= fetch_op_i.index;
+        look_count_q[op_id] <= fetch_op_i.count;
+        look_status_q[op_id] <= ST_OK;
+        if (look_state_q[fetch_op_i.func] != L_IDLE) shared_func_q[shared_free_id] <= fetch_op_i.func;
       end
 
       if (addr_valid_q) begin
-        look_state_q[addr_func_q] <= L_XLAT;
-        look_iova_q[addr_func_q]  <= addr_iova;
+        look_state_q[addr_id_q] <= L_XLAT;
+        look_iova_q[addr_id_q]  <= addr_iova;
       end
 
-      if (xreq_load) look_state_q[xlat_func] <= L_XWAIT;
+      if (xreq_load) look_state_q[xlat_id] <= L_XWAIT;
 
       if (xrsp_valid_i) begin
         if (xrsp_i.retry) begin
-          look_state_q[rsp_func] <= L_XLAT;
+          look_state_q[rsp_id] <= L_XLAT;
         end else if (xrsp_i.fault != XF_NONE || !xrsp_i.leaf.read
-                     || xrsp_i.leaf.func != rsp_func) begin
-          look_state_q[rsp_func]  <= L_DONE;
-          look_status_q[rsp_func] <= ST_XLAT_FAULT;
+                     || xrsp_i.leaf.func != look_func[rsp_id]) begin
+          look_state_q[rsp_id]  <= L_DONE;
+          look_status_q[rsp_id] <= ST_XLAT_FAULT;
         end else begin
-          look_state_q[rsp_func] <= L_READY;
-          look_pa_q[rsp_func] <= rsp_pa;
-          look_epoch_q[rsp_func] <= xrsp_i.leaf.epoch;
-          look_xfunc_q[rsp_func] <= xrsp_i.leaf.func;
+          look_state_q[rsp_id] <= L_READY;
+          look_page_q[rsp_id] <= xrsp_i.leaf.pa_page;
+          look_size_q[rsp_id] <= xrsp_i.leaf.size;
+          look_epoch_q[rsp_id] <= xrsp_i.leaf.epoch;
+          look_xfunc_q[rsp_id] <= xrsp_i.leaf.func;
         end
       end
 
-      // End a lookup of a function in teardown before it starts, because a fresh table walk
-      // would hold the teardown for several host round trips
-      for (int f = 0; f < NumFunc; f++) begin
-        if (look_state_q[f] == L_XLAT && func_teardown_i[f]) begin
-          look_state_q[f]  <= L_DONE;
-          look_status_q[f] <= ST_GATE_DROP;
-        end
-        if (gate_vec[f]) begin
-          look_state_q[f]  <= L_DONE;
-          look_status_q[f] <= ST_GATE_DROP;
-        end else if (stale_vec[f]) begin
-          look_state_q[f] <= L_XLAT;
-        end else if (halt_vec[f]) begin
-          look_state_q[f] <= L_DONE;
+      // End a lookup of a function in teardown before it is sent, because a fresh table walk
+      // would hold the teardown for several host round trips. A translated lookup that would
+      // fail the gate ends too, so it never takes a fetch entry.
+      for (int e = 0; e < NumLook; e++) begin
+        if ((look_state_q[e] == L_XLAT && look_teardown[e]) || gate_vec[e]) begin
+          look_state_q[e]  <= L_DONE;
+          look_status_q[e] <= ST_GATE_DROP;
+        end else if (stale_vec[e]) begin
+          look_state_q[e] <= L_XLAT;
         end
       end
 
-      if (take_entry) look_state_q[ready_func] <= L_IDLE;
-      if (intake_free && cur_look_q) look_state_q[cur_func_q] <= L_IDLE;
+      if (take_entry) look_state_q[ready_id] <= L_IDLE;
+      if (intake_free && cur_look_q) look_state_q[cur_look_id_q] <= L_IDLE;
     end
   end
 
@@ -430,13 +469,13 @@ module bsp_queue_fetch
       if (take_entry) begin
         state_q[idle_id] <= F_SEND;
         func_q[idle_id] <= ready_func;
-        qid_q[idle_id] <= qid(ready_func, look_queue_q[ready_func]);
-        index_q[idle_id] <= look_index_q[ready_func];
-        count_q[idle_id] <= look_count_q[ready_func];
-        iova_q[idle_id] <= look_iova_q[ready_func][63:8];
-        pa_q[idle_id] <= look_pa_q[ready_func];
-        epoch_q[idle_id] <= look_epoch_q[ready_func];
-        xfunc_q[idle_id] <= look_xfunc_q[ready_func];
+        qid_q[idle_id] <= qid(ready_func, look_queue_q[ready_id]);
+        index_q[idle_id] <= look_index_q[ready_id];
+        count_q[idle_id] <= look_count_q[ready_id];
+        iova_q[idle_id] <= look_iova_q[ready_id][63:8];
+        pa_q[idle_id] <= ready_pa;
+        epoch_q[idle_id] <= look_epoch_q[ready_id];
+        xfunc_q[idle_id] <= look_xfunc_q[ready_id];
         status_q[idle_id] <= ST_OK;
       end
 
@@ -472,7 +511,7 @@ module bsp_queue_fetch
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
-      fetch_room_o[f] = look_state_q[f] == L_IDLE
+      fetch_room_o[f] = (look_state_q[f] == L_IDLE || shared_free_any)
                      && outstanding_q[f] < FetchCountW'(FetchMaxPerFunc) && slot_avail_i[f] != '0;
       busy_o[f] = outstanding_q[f] != '0;
     end
@@ -537,9 +576,9 @@ module bsp_queue_fetch
     pick_any = done_any || look_done_any;
     pick_look = look_done_any && (!done_any || prefer_look_q);
     if (pick_look) begin
-      pick_func = look_done_func;
-      pick_qid = qid(look_done_func, look_queue_q[look_done_func]);
-      pick_status = look_status_q[look_done_func];
+      pick_func = look_func[look_done_id];
+      pick_qid = qid(look_func[look_done_id], look_queue_q[look_done_id]);
+      pick_status = look_status_q[look_done_id];
     end else begin
       pick_func = func_q[done_id];
       pick_qid = qid_q[done_id];
@@ -554,6 +593,7 @@ module bsp_queue_fetch
       cur_look_q <= 1'b0;
       prefer_look_q <= 1'b0;
       cur_id_q <= '0;
+      cur_look_id_q <= '0;
       cur_func_q <= '0;
       cur_qid_q <= '0;
       cur_base_q <= '0;
@@ -572,10 +612,11 @@ module bsp_queue_fetch
             cur_look_q <= pick_look;
             prefer_look_q <= !pick_look;
             cur_id_q <= done_id;
+            cur_look_id_q <= look_done_id;
             cur_func_q <= pick_func;
             cur_qid_q <= pick_qid;
-            cur_base_q <= pick_look ? look_index_q[look_done_func] : index_q[done_id];
-            cur_count_q <= pick_look ? look_count_q[look_done_func] : count_q[done_id];
+            cur_base_q <= pick_look ? look_index_q[look_done_id] : index_q[done_id];
+            cur_count_q <= pick_look ? look_count_q[look_done_id] : count_q[done_id];
             cur_status_q <= pick_status;
             cur_j_q <= '0;
             discard_rest_q <= 1'b0;
@@ -696,7 +737,10 @@ module bsp_queue_fetch
   logic [NumFunc-1:0][FetchCountW:0] held_count;
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
-      held_count[f] = (FetchCountW + 1)'(look_state_q[f] != L_IDLE);
+      held_count[f] = '0;
+      for (int e = 0; e < NumLook; e++) begin
+        if (look_state_q[e] != L_IDLE && look_func[e] == func_t'(f)) held_count[f] += 1'b1;
+      end
       for (int i = 0; i < NumFetchTag; i++) begin
         if (state_q[i] != F_IDLE && func_q[i] == func_t'(f)) held_count[f] += 1'b1;
       end
@@ -709,15 +753,20 @@ module bsp_queue_fetch
 
   `BSP_ASSERT_STABLE(FetchXreqStable, xreq_valid_o, xreq_ready_i, xreq_o)
   `BSP_ASSERT_STABLE(FetchReqStable, fetch_valid_o, fetch_ready_i, fetch_o)
-  `BSP_ASSERT(FetchOpLookupFree, fetch_op_valid_i |-> look_state_q[fetch_op_i.func] == L_IDLE)
+  initial begin
+    assert (NumLook <= 2 ** (XlatIdW - 1))
+    else $fatal(1, "lookup entries must fit the fetch half of the translation ids");
+  end
+
+  `BSP_ASSERT(FetchOpLookupFree, fetch_op_valid_i |-> look_state_q[op_id] == L_IDLE)
   `BSP_ASSERT(FetchOpOwnQueue, fetch_op_valid_i |-> qid_func(fetch_op_i.qid) == fetch_op_i.func)
-  `BSP_ASSERT(FetchAddrPending, addr_valid_q |-> look_state_q[addr_func_q] == L_ADDR)
-  `BSP_ASSERT(FetchRspWaiting, xrsp_valid_i |-> look_state_q[rsp_func] == L_XWAIT)
+  `BSP_ASSERT(FetchAddrPending, addr_valid_q |-> look_state_q[addr_id_q] == L_ADDR)
+  `BSP_ASSERT(FetchRspWaiting, xrsp_valid_i |-> look_state_q[rsp_id] == L_XWAIT)
   `BSP_ASSERT(FetchEntryCurrent,
-              take_entry |-> look_epoch_q[ready_func] == epoch_i[ready_func] && func_bme_i[ready_func])
+              take_entry |-> look_epoch_q[ready_id] == epoch_i[ready_func] && func_bme_i[ready_func])
   `BSP_ASSERT(FetchCplInFlight, fetch_cpl_valid_i |-> state_q[cpl_id] == F_FLIGHT)
   `BSP_ASSERT(FetchFreeOnce,
-              intake_free |-> (cur_look_q ? look_state_q[cur_func_q] == L_DONE
+              intake_free |-> (cur_look_q ? look_state_q[cur_look_id_q] == L_DONE
                                           : state_q[cur_id_q] == F_DONE))
   `BSP_ASSERT(FetchLookupNoData, intake_q == I_READ || intake_q == I_PROC |-> !cur_look_q)
   `BSP_ASSERT(FetchSlotReserved, intake_q == I_PROC || intake_q == I_MARK |-> alloc_valid_i)
