@@ -695,9 +695,9 @@ module bsp_host_bfm
         int bytes;
         bit write;
         if (trace)
-          tb_note($sformatf("RQ f%0d %s %h dwords %0d tag %0d", rq_hdr_func_i,
+          tb_note($sformatf("RQ f%0d %s %h dwords %0d tag %0d offered %0d", rq_hdr_func_i,
                             seen.dw0.fmt[1] ? "MWr" : "MRd", mem_hdr_addr(rq_hdr_i),
-                            seen.dw0.length, seen.tag));
+                            seen.dw0.length, seen.tag, offered_at));
         request_cycle[int'(rq_hdr_func_i)] = cycle;
         if (!header_legal(rq_hdr_i, int'(rq_hdr_func_i), start, bytes, write)) begin
           bad_tlps++;
