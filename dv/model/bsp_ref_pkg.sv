@@ -75,6 +75,9 @@ package bsp_ref_pkg;
     bit arrived;
     bit irq;
     int vector;
+    bit entry_kept;
+    addr_t entry_addr;
+    longint unsigned entry_control;
   endclass
 
   class ref_msi;
@@ -920,13 +923,26 @@ package bsp_ref_pkg;
       if (record.desc >= 0) desc_unknown(descs[record.desc]);
     endfunction
 
+    // A record seen at the host only after teardown began may have had its header and its message
+    // accepted on RQ before, so its message uses the vector's entry from before the scrub
+    protected function void keep_entry(ref_record record);
+      addr_t entry = MsixBase + addr_t'(record.vector * 16);
+      if (!record.irq || record.entry_kept) return;
+      record.entry_kept = 1;
+      record.entry_addr = reg_read(record.func, FuncBar, entry) & ~64'h3;
+      record.entry_control = reg_read(record.func, FuncBar, entry + 8);
+    endfunction
+
     // Everything of the function not yet seen at the host may or may not arrive
     protected function void forget_pending(int func);
       ref_desc snapshot[$] = live;
       func_lenient[func] = 1;
       for (int q = 0; q < QueuesPerFunc; q++) begin
         foreach (queues[func][q].records[r]) begin
-          if (!queues[func][q].records[r].arrived) record_optional(queues[func][q].records[r]);
+          if (!queues[func][q].records[r].arrived) begin
+            record_optional(queues[func][q].records[r]);
+            keep_entry(queues[func][q].records[r]);
+          end
         end
       end
       for (int v = 0; v < MsixVectors; v++)
@@ -1541,9 +1557,16 @@ package bsp_ref_pkg;
       addr_t entry = MsixBase + addr_t'(vector * 16);
       addr_t addr = reg_read(func, FuncBar, entry) & ~64'h3;
       longint unsigned control = reg_read(func, FuncBar, entry + 8);
-      xlat_result_t tr = translate(func, addr, 1);
+      xlat_result_t tr;
       ref_msi msi;
 
+      // Use the entry kept at teardown
+      if (record != null && record.entry_kept) begin
+        addr = record.entry_addr;
+        control = record.entry_control;
+      end
+
+      tr = translate(func, addr, 1);
       if (tr.fault != XF_NONE) begin
         add_fault(func, 0, FK_MSIX_XLAT, required, 0, longint'(addr));
         return;
