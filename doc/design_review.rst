@@ -227,9 +227,9 @@ Each row is a fault found in the plan by working a concrete case through it, wit
    * - U9
      - A cached lookup waited for a lookup slot behind other functions' misses, so a 256-byte copy took over 8,500 cycles while 63 functions walked.
      - high
-     - None landed. Answering a miss that finds no slot with a retry starved one requester in the xlat unit testbench.
+     - Lookups that hit are answered without a slot, and bsp_queue looks a ring up before it takes a fetch entry, with a lookup entry of each function's own beside 16 shared ones, so other functions' walks never hold the entries of a function whose ring is cached.
      - ``test_small_copy_walks_elsewhere``
-     - fails, known issue
+     - passes (1,728 cycles)
    * - U10
      - A valid level 0 entry with bit 3 clear faulted, so tables written as specified faulted every copy.
      - high

@@ -67,30 +67,30 @@ misses its target is also in the known-issues list below.
 | H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
 | D2H rate, same run | at least 90% | 94.4% | `test_throughput_both_directions` |
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.5% D2H | `test_throughput_weight_one` |
-| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.2% D2H | `test_throughput_4k_leaves` |
-| Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.8% H2D (misses), 93.6% D2H | `test_throughput_translation_misses` |
-| Same, each function's streams in gigabyte regions of their own | at least 90% each | 87.3% H2D (misses), 90.4% D2H | `test_throughput_translation_misses_spread` |
+| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.4% D2H | `test_throughput_4k_leaves` |
+| Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.2% D2H | `test_throughput_4k_leaves_stride` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.8% H2D (misses), 91.8% D2H | `test_throughput_translation_misses` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 84.6% H2D, 84.3% D2H (misses) | `test_throughput_translation_misses_spread` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
 | Write share, same, D2H only | within 5% | 1.64% worst deviation | `test_fairness_writes` |
 | Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.86% | `test_fairness_mixed` |
 | Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.37%, writes 1.32% | `test_fairness_sliding_windows` |
-| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,474 and 1,404 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
-| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | up to 8,645 cycles (misses) | `test_small_copy_walks_elsewhere` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,433 and 1,346 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 1,728 cycles | `test_small_copy_walks_elsewhere` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 18 cycles | `test_flr_behind_other_drain` |
 | FLR done after a PF FLR with all 64 functions holding descriptors | within 600 cycles | 265 cycles | `test_flr_pf_many_held` |
-| FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 208 cycles | `test_flr_all_vfs_held` |
+| FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 268 cycles | `test_flr_all_vfs_held` |
 | FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.6% (reads) and 100.0% (writes) | `test_flr_all_vfs_pf_traffic` |
 | Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.1% | `test_flr_share` |
 | Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 100.0% | `test_fault_storm_share` |
 | m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
 | m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
-| FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 32 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
-| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 598% reads, 607% writes (misses) | `test_fairness_translation_misses` |
-| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 41,428 cycles, 7,788 cycles (misses) | `test_quiet_function_noisy_walks` |
+| FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 27 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
+| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 602% reads, 610% writes (misses) | `test_fairness_translation_misses` |
+| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 51,333 cycles, 7,142 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
@@ -169,22 +169,19 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.8% H2D and 93.6% D2H
-  (`test_throughput_translation_misses`), and 87.3% H2D and 90.4% D2H when each function's two streams walk
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.8% H2D and 91.8% D2H
+  (`test_throughput_translation_misses`), and 84.6% H2D and 84.3% D2H when each function's two streams walk
   consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). The table
   walks set the rate. In each measured window of 65,536 cycles the seven walkers open to copies made about 700 to
-  730 table reads, about all they can at the host model's latency, and moved about 1,850 pages. About 170 to 230 of
-  the reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams.
+  730 table reads, about all they can at the host model's latency, and moved 1,730 to 1,860 pages. About 170 to 240
+  of the reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams.
 - When the walkers set the rate, they are shared by function in turn without the weights, so with weights 1 to 8 the
-  worst share error is 598% for reads and 607% for writes against 5% (`test_fairness_translation_misses`). A waiting
+  worst share error is 602% for reads and 610% for writes against 5% (`test_fairness_translation_misses`). A waiting
   function gets a walker before a second walk of any other function starts.
-- While 63 functions walk to new 2 MiB leaves, a 256-byte copy on the 64th with its translations cached takes
-  up to 8,645 cycles from its doorbell to its record against 3,000 (`test_small_copy_walks_elsewhere`), and 7,788
-  cycles while 63 functions miss or fault on every page (`test_quiet_function_noisy_walks`). Lookups
-  that hit no longer wait for a lookup slot, but bsp_queue takes one of its 32 descriptor fetch entries before a
-  fetch's lookup and keeps it while the lookup waits for a walk. When the fetches of more than 32 functions miss at
-  once, a function whose ring translations are cached waits for an entry, and its fetch goes out thousands of cycles
-  after its doorbell.
+- While 63 functions miss or fault on every page, a 256-byte copy on the 64th with its translations cached takes
+  7,142 cycles against 3,000 (`test_quiet_function_noisy_walks`). The test's log shows reads of the function's own
+  tables during its copies, so its leaves had been replaced by the other functions' fills, and each of its walks
+  waits for its turn. The test sets no LEAF_CAP, and a run with caps on the other functions was not made.
 - A descriptor behind a failed one in the same queue, but copying in the other direction, stops issuing only when
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
