@@ -114,10 +114,10 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | --- | --- | --- | --- |
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
-| Unit, top-level and macro-tile tests | `make test` | yes | `make test` has not run on this tree. Its top-level list passed 92 tests, the 6 listed known issues failed, and the cpl, sched and xlat unit testbenches passed 29, 27 and 21 |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.3% of lines, 96.8% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
+| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 93 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 27 and 21 |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.4% of lines, 97.0% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 50 minutes | all passed on the previous tree (depths in formal/sby/README.rst), not run on this one |
+| SymbiYosys proofs, full set | `make formal` | no, about 25 minutes | all 10 tasks passed in 1,375 s (depths in formal/sby/README.rst) on a tree whose RTL differs from this one only in bsp_queue, which no proof reads |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
@@ -128,8 +128,8 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches, the macro-tile testbench and the CI
-proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 20 minutes, within the
-requirements' half hour: the testbench build took 422 s and the top-level tests 340 s. Each PASS or FAIL line gives
+proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 19 minutes, within the
+requirements' half hour: the testbench build took 358 s and the top-level tests 391 s. Each PASS or FAIL line gives
 the test's wall time, and the run keeps the times in the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
