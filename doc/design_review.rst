@@ -203,8 +203,8 @@ Each row is a fault found in the plan by working a concrete case through it, wit
    * - U5
      - A failed descriptor, and one that a halt discards, kept issuing requests to the end of the copy.
      - high
-     - The request ends and queue halts that bsp_queue already receives also reach the scheduler contexts, which stop the descriptor. A failure notice also stops every descriptor of the same queue and direction that the contexts hold or take later. A discarded descriptor of the other direction stops at the halt.
-     - ``test_failed_descriptor_stops``, ``test_failed_descriptor_stops_discarded``, sched unit ``fail_stop``, ``fail_queue_stop`` and ``halt_stop``
+     - The request ends and queue halts that bsp_queue already receives also reach the scheduler contexts, which stop the descriptor. A failure notice also stops every descriptor of the same queue and direction that the contexts hold or take later. A failed data read is named by queue and status as soon as its first failing completion is taken or it times out, ahead of its done, and a descriptor held at that notice ends with the read's status so that the failed descriptor's record keeps it. A discarded descriptor of the other direction stops at the halt.
+     - ``test_failed_descriptor_stops``, ``test_failed_descriptor_stops_discarded``, sched unit ``fail_stop``, ``fail_queue_stop``, ``read_fail_queue_stop`` and ``halt_stop``, cpl unit ``cpl_completion_errors`` and ``cpl_timeout_quarantine``
      - passes
    * - U6
      - At full size m_axi_rready_o stayed low while RQ took no headers, because a request with all its beats could not leave the read stage.
@@ -293,6 +293,6 @@ Each row is a fault found in the plan by working a concrete case through it, wit
    * - U20
      - A descriptor behind a failed one in the same queue kept issuing until the queue halted.
      - medium
-     - A failure notice also stops the later descriptors of the same queue and direction, and a torn-down function's unanswered lookup no longer holds its context.
-     - ``test_failed_descriptor_stops_discarded``, sched unit ``fail_queue_stop`` and ``teardown_xlat_held``
-     - passes on the scheduler change alone. With the other changes of this round one read goes out 20 cycles after the UR against 16, and the test is a known issue
+     - A failure notice also stops the later descriptors of the same queue and direction, and a torn-down function's unanswered lookup no longer holds its context. The completion intake gives the notice of a failed data read at its first failing completion, because the read's done waits for its tag to return and that tag can already carry the next read of the queue.
+     - ``test_failed_descriptor_stops_discarded``, sched unit ``fail_queue_stop``, ``read_fail_queue_stop`` and ``teardown_xlat_held``
+     - passes

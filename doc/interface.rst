@@ -1301,7 +1301,7 @@ Table reads are the PF's own requests. While the PF has no bus mastering or is i
 Descriptor errors
 -----------------
 
-When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. A request counts as issued once the scheduler has passed it toward RQ, so up to 8 reads or 4 writes of the descriptor that were already queued for RQ can still be sent after the failure is known. If several requests fail, the record carries the status of one of them. An H2D request whose read fails issues no AXI write, so it never raises FK_AXI_WR. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
+When a request of a descriptor fails, the block issues no further request for it, waits until every request already issued has finished, and writes its record with the failing status. A request counts as issued once the scheduler has passed it toward RQ, so up to 8 reads or 4 writes of the descriptor that were already queued for RQ can still be sent after the failure is known. A read's failure is known when its first UR, CA or poisoned completion is taken, before its tag is returned, and a timeout is known when the read times out. If several requests fail, the record carries the status of one of them. An H2D request whose read fails issues no AXI write, so it never raises FK_AXI_WR. The queue then halts. The destination bytes of a failed descriptor are not specified, but no byte outside its destination range and no byte outside the aperture is written.
 
 .. list-table:: Error cases
    :header-rows: 1

@@ -47,6 +47,9 @@ module bsp_cpl
     output fetch_cpl_t fetch_cpl_o,
     output logic       h2d_done_valid_o,
     output req_done_t  h2d_done_o,
+    output logic       h2d_fail_valid_o,
+    output qid_t       h2d_fail_queue_o,
+    output status_e    h2d_fail_status_o,
 
     // AXI write channels
     output logic                   axi_awvalid_o,
@@ -268,7 +271,10 @@ module bsp_cpl
       .fetch_cpl_valid_o(rx_fetch_cpl_valid),
       .fetch_cpl_o      (rx_fetch_cpl),
       .fault_valid_o    (rx_fault_valid),
-      .fault_o          (rx_fault)
+      .fault_o          (rx_fault),
+      .fail_valid_o     (h2d_fail_valid_o),
+      .fail_queue_o     (h2d_fail_queue_o),
+      .fail_status_o    (h2d_fail_status_o)
   );
 
   // Replace the tag by the read's host address in completion faults

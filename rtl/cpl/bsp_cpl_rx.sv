@@ -60,7 +60,12 @@ module bsp_cpl_rx
     output logic       fetch_cpl_valid_o,
     output fetch_cpl_t fetch_cpl_o,
     output logic       fault_valid_o,
-    output fault_t     fault_o
+    output fault_t     fault_o,
+
+    // Queue and status of a failed data read
+    output logic    fail_valid_o,
+    output qid_t    fail_queue_o,
+    output status_e fail_status_o
 );
 
   // Header fields decoded ahead of the check
@@ -163,6 +168,10 @@ module bsp_cpl_rx
   walk_cpl_t walk_cpl_q;
   fetch_cpl_t fetch_cpl_q;
   fault_t fault_q;
+
+  logic fail_tlp, fail_timeout, fail_valid_q;
+  qid_t fail_queue_q;
+  status_e fail_status_q;
 
   // Hold the intake while a data beat waits for a line
   assign stall = s2_valid_q && s2_q.store && (s2_q.tclass == TC_DATA) && !line_grant_i;
@@ -489,6 +498,33 @@ module bsp_cpl_rx
   assign fault_valid_o = fault_valid_q;
   assign fault_o = fault_q;
 
+  // Name the queue and status of each failing TLP or timeout of a data read
+  // The read's done waits until the drain has returned its tag, and the freed tag can already
+  // carry the next read of the queue, so the scheduler stops the queue on this notice instead.
+  // A failing beat stores nothing, so it never stalls and the notice needs no advance.
+  assign fail_tlp = s2_valid_q && s2_q.fault_valid && (s2_q.tclass == TC_DATA)
+                    && (s2_q.fault.kind != FK_CPL_UNEXPECTED);
+  assign fail_timeout = sweep_valid_i && sweep_i.timeout && (sweep_i.fixed.tclass == TC_DATA);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fail_valid_q <= 1'b0;
+    else fail_valid_q <= fail_tlp || fail_timeout;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fail_tlp) begin
+      fail_queue_q  <= qid(s2_q.fault.func, s2_q.fault.qnum);
+      fail_status_q <= end_status(s2_q.kind);
+    end else if (fail_timeout) begin
+      fail_queue_q  <= qid(sweep_i.fixed.func, sweep_i.fixed.qnum);
+      fail_status_q <= ST_TIMEOUT;
+    end
+  end
+
+  assign fail_valid_o  = fail_valid_q;
+  assign fail_queue_o  = fail_queue_q;
+  assign fail_status_o = fail_status_q;
+
 `ifndef SYNTHESIS
   `BSP_ASSERT_STABLE(RcStable, rc_valid_i, rc_ready_o, {rc_sop_i, rc_eop_i, rc_hdr_i, rc_func_i,
                                                         rc_dw_en_i, rc_data_i})
@@ -499,6 +535,7 @@ module bsp_cpl_rx
       RxLinesPerTag,
       s2_valid_q && s2_q.store && s2_q.tclass == TC_DATA |-> s2_q.nlines <= LineCntW'(LinesPerTag))
   `BSP_ASSERT(RxSweepNoClash, sweep_valid_i |-> !event_busy_o)
+  `BSP_ASSERT(RxFailNotHeld, fail_tlp |-> advance && !s2_q.store)
   `BSP_ASSERT(RxReservedUnexpected,
               s1_valid_q && s1_sop_q && !s1_info_q.status_ok |-> !accept
               && fault_kind == FK_CPL_UNEXPECTED)

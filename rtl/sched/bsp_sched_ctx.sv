@@ -20,10 +20,13 @@ module bsp_sched_ctx
     input func_mask_t               epoch_i,
     input func_sb_t   [NumFunc-1:0] func_sb_i,
 
-    // Failed requests of this direction and halted queues
-    input logic                 fail_valid_i,
-    input slot_t                fail_slot_i,
-    input logic  [NumQueue-1:0] halted_i,
+    // Failed requests of this direction, failed reads by queue, and halted queues
+    input logic                   fail_valid_i,
+    input slot_t                  fail_slot_i,
+    input logic                   read_fail_valid_i,
+    input qid_t                   read_fail_queue_i,
+    input status_e                read_fail_status_i,
+    input logic    [NumQueue-1:0] halted_i,
 
     // Work accepted for this direction
     input  logic       work_valid_i,
@@ -77,13 +80,15 @@ module bsp_sched_ctx
   func_mask_t gen_q, owed_now;
   logic [NumFunc-1:0][1:0] owed_q;
 
-  // Descriptors held in each half and whether they must stop
+  // Descriptors held in each half, whether they must stop, and the status their end carries
   queue_t [NumFunc-1:0][1:0] half_qnum_q;
   logic [NumFunc-1:0][1:0] half_stop_q;
+  status_e [NumFunc-1:0][1:0] half_status_q;
   logic fail_valid_q;
   qid_t fail_qid, work_qid;
-  logic [NumQueue-1:0] failed_q;
-  logic [NumFunc-1:0][1:0] fail_hit;
+  logic [NumQueue-1:0] failed_q, notice;
+  logic [NumFunc-1:0][1:0] slot_hit, read_hit;
+  logic work_notice;
   func_mask_t stop;
 
   // Launch
@@ -260,6 +265,7 @@ module bsp_sched_ctx
       .launch_count_i  (count_q[launch_func]),
       .launch_len_i    (len_q[launch_func]),
       .launch_lines_i  (lines_q[launch_func]),
+      .launch_status_i (half_status_q[launch_func][sel_q[launch_func]]),
       .desc_i          (desc_rdata),
       .leaf_i          (leaf_rdata),
       .leaf_ok_i       (leaf_ok),
@@ -426,12 +432,24 @@ module bsp_sched_ctx
       .wr_data_i(work_qid)
   );
 
+  // Match both notices against every queue, the held halves and the arriving descriptor
+  // The read notice leaves a register in the completion intake, so it fans out here without a
+  // register of its own, as the owner RAM's output does.
   always_comb begin
+    notice = '0;
+    if (fail_valid_q) notice[fail_qid] = 1'b1;
+    if (read_fail_valid_i) notice[read_fail_queue_i] = 1'b1;
+
     for (int unsigned f = 0; f < NumFunc; f++) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        fail_hit[f][h] = fail_valid_q && (fail_qid == qid(func_t'(f), half_qnum_q[f][h]));
+        slot_hit[f][h] = fail_valid_q && (fail_qid == qid(func_t'(f), half_qnum_q[f][h]));
+        read_hit[f][h] = read_fail_valid_i
+                         && (read_fail_queue_i == qid(func_t'(f), half_qnum_q[f][h]));
       end
     end
+
+    work_notice = (fail_valid_q && (fail_qid == work_qid))
+                  || (read_fail_valid_i && (read_fail_queue_i == work_qid));
   end
 
   // Stop every descriptor of a failed queue, held now or taken until the queue halts
@@ -444,6 +462,7 @@ module bsp_sched_ctx
       failed_q <= '0;
       half_qnum_q <= '0;
       half_stop_q <= '0;
+      for (int unsigned f = 0; f < NumFunc; f++) half_status_q[f] <= {ST_GATE_DROP, ST_GATE_DROP};
     end else begin
       fail_valid_q <= fail_valid_i;
 
@@ -451,22 +470,29 @@ module bsp_sched_ctx
         for (int unsigned n = 0; n < QueuesPerFunc; n++) begin
           if (halted_i[qid(func_t'(f), queue_t'(n))] || teardown_i[f] || scrub_i[f]) begin
             failed_q[qid(func_t'(f), queue_t'(n))] <= 1'b0;
-          end else if (fail_valid_q && (fail_qid == qid(func_t'(f), queue_t'(n)))) begin
+          end else if (notice[qid(func_t'(f), queue_t'(n))]) begin
             failed_q[qid(func_t'(f), queue_t'(n))] <= 1'b1;
           end
         end
 
+        // Stop the held halves, and give those a read failure stops its status
+        // The read notice comes ahead of the failed read's done, and the queue keeps the first
+        // failing status of a descriptor, so the failed descriptor's own end must not carry
+        // ST_GATE_DROP. The descriptors behind it get no record, and their status is unused.
         for (int unsigned h = 0; h < 2; h++) begin
-          if (fail_hit[f][h] || halted_i[qid(func_t'(f), half_qnum_q[f][h])]) begin
+          if (slot_hit[f][h] || read_hit[f][h] || halted_i[qid(func_t'(f), half_qnum_q[f][h])])
+          begin
             half_stop_q[f][h] <= 1'b1;
           end
+          if (read_hit[f][h] && !half_stop_q[f][h]) half_status_q[f][h] <= read_fail_status_i;
         end
 
         // Take the arriving descriptor into the free half
         if (arrive[f]) begin
           half_qnum_q[f][desc_wr_addr[0]] <= work_i.qnum;
           half_stop_q[f][desc_wr_addr[0]] <= halted_i[work_qid] || failed_q[work_qid]
-                                             || (fail_valid_q && (fail_qid == work_qid));
+                                             || work_notice;
+          half_status_q[f][desc_wr_addr[0]] <= ST_GATE_DROP;
         end
       end
     end
@@ -570,6 +596,9 @@ module bsp_sched_ctx
     for (genvar h = 0; h < 2; h++) begin : g_half
       `BSP_ASSERT(CtxFailedQueueStops,
                   held[h] && failed_q[qid(func_t'(f), half_qnum_q[f][h])] |-> half_stop_q[f][h])
+      `BSP_ASSERT(CtxReadFailStops, held[h] && read_hit[f][h] |=> half_stop_q[f][h])
+      `BSP_ASSERT(CtxStopStatus,
+                  half_status_q[f][h] inside {ST_GATE_DROP, ST_CPL_UR, ST_CPL_CA, ST_POISON, ST_TIMEOUT})
     end
   end
 `endif

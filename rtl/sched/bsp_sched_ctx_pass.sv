@@ -23,6 +23,7 @@ module bsp_sched_ctx_pass
     input logic     [ ReqCountW-1:0] launch_count_i,
     input req_len_t                  launch_len_i,
     input logic     [ ReqLinesW-1:0] launch_lines_i,
+    input status_e                   launch_status_i,
 
     // RAM data, one cycle after the launch
     input ctx_desc_t  desc_i,
@@ -74,6 +75,7 @@ module bsp_sched_ctx_pass
     logic [ReqCountW-1:0] count;
     req_len_t len;
     logic [ReqLinesW-1:0] lines;
+    status_e status;
   } stage1_t;
 
   typedef struct packed {
@@ -122,6 +124,7 @@ module bsp_sched_ctx_pass
       s1_q.count <= launch_count_i;
       s1_q.len <= launch_len_i;
       s1_q.lines <= launch_lines_i;
+      s1_q.status <= launch_status_i;
     end
   end
 
@@ -263,7 +266,7 @@ module bsp_sched_ctx_pass
         out_entry_o.marker = 1'b1;
         out_entry_o.last = 1'b1;
         out_entry_o.count = s3_q.base.count;
-        out_entry_o.status = (s3_q.base.op == OP_FAULT) ? ST_XLAT_FAULT : ST_GATE_DROP;
+        out_entry_o.status = (s3_q.base.op == OP_FAULT) ? ST_XLAT_FAULT : s3_q.base.status;
       end
       default: ;
     endcase
@@ -283,7 +286,7 @@ module bsp_sched_ctx_pass
         end
         OP_DISCARD: begin
           issued_push_o = 1'b1;
-          issued_entry_o.status = ST_GATE_DROP;
+          issued_entry_o.status = s3_q.base.status;
         end
         OP_FAULT: begin
           issued_push_o = 1'b1;

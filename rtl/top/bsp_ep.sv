@@ -138,8 +138,10 @@ module bsp_ep
   work_t work;
   logic [NumCtx-1:0] stage_free;
   issued_t issued;
-  logic h2d_done_valid, d2h_done_valid;
+  logic h2d_done_valid, d2h_done_valid, h2d_fail_valid;
   req_done_t h2d_done, d2h_done;
+  qid_t h2d_fail_queue;
+  status_e h2d_fail_status;
   logic [NumQueue-1:0] queue_halted;
 
   // Tags
@@ -335,6 +337,9 @@ module bsp_ep
     .h2d_done_i        (h2d_done),
     .d2h_done_valid_i  (d2h_done_valid),
     .d2h_done_i        (d2h_done),
+    .h2d_fail_valid_i  (h2d_fail_valid),
+    .h2d_fail_queue_i  (h2d_fail_queue),
+    .h2d_fail_status_i (h2d_fail_status),
     .halted_i          (queue_halted),
     .xlat_req_valid_o  (xlat_req_valid[XC_SCHED]),
     .xlat_req_ready_i  (xlat_req_ready[XC_SCHED]),
@@ -428,6 +433,9 @@ module bsp_ep
     .fetch_cpl_o      (fetch_cpl),
     .h2d_done_valid_o (h2d_done_valid),
     .h2d_done_o       (h2d_done),
+    .h2d_fail_valid_o (h2d_fail_valid),
+    .h2d_fail_queue_o (h2d_fail_queue),
+    .h2d_fail_status_o(h2d_fail_status),
     .axi_awvalid_o    (m_axi_awvalid_o),
     .axi_awready_i    (m_axi_awready_i),
     .axi_awid_o       (m_axi_awid_o),

@@ -81,6 +81,9 @@ module tb_cpl;
   fetch_cpl_t fetch_cpl_o;
   logic h2d_done_valid_o;
   req_done_t h2d_done_o;
+  logic h2d_fail_valid_o;
+  qid_t h2d_fail_queue_o;
+  status_e h2d_fail_status_o;
   logic axi_awvalid_o, axi_awready_i;
   logic [AxiIdW-1:0] axi_awid_o;
   dev_addr_t axi_awaddr_o;
@@ -178,6 +181,9 @@ module tb_cpl;
   bit fetch_done[int];
   bit fetch_err[int];
   status_e fetch_status[int];
+  time slot_issued_at[int];
+  time notice_at[int];
+  int notice_count = 0;
 
   // Answer timed-out reads once their tags are in quarantine
   int late_pending[$];
@@ -497,6 +503,7 @@ module tb_cpl;
     if (outcome == ST_OK || outcome == ST_AXI_ERR) begin
       for (int j = 0; j < len; j++) allowed[base+dev_off+j] = host_byte(host + j);
     end
+    slot_issued_at[slot] = $time;
     issue(TC_DATA, func, func % QueuesPerFunc, slot, host, dev_off, len, epoch_i[func], tag);
     if (tag < 0) return;
     r = '{
@@ -635,6 +642,27 @@ module tb_cpl;
     end
   end
 
+  // Check that a failure notice names the queue of a data read in flight
+  always @(posedge clk_i) begin
+    if (rst_ni && h2d_fail_valid_o) begin
+      bit found;
+      found = 1'b0;
+      foreach (reqs[t]) begin
+        if (reqs[t].tclass == TC_DATA && slot_busy.exists(reqs[t].owner)
+            && qid(func_t'(reqs[t].func), queue_t'(reqs[t].qnum)) == h2d_fail_queue_o)
+          found = 1'b1;
+      end
+      if (!found) begin
+        error($sformatf("failure notice for queue %0d without a data read", h2d_fail_queue_o));
+      end
+      if (!(h2d_fail_status_o inside {ST_CPL_UR, ST_CPL_CA, ST_POISON, ST_TIMEOUT})) begin
+        error($sformatf("failure notice with status %s", h2d_fail_status_o.name()));
+      end
+      notice_at[int'(h2d_fail_queue_o)] = $time;
+      notice_count++;
+    end
+  end
+
   // Check every H2D result against its plan
   always @(posedge clk_i) begin
     if (rst_ni && h2d_done_valid_o) begin
@@ -643,6 +671,15 @@ module tb_cpl;
       done_count++;
       if (!slot_busy.exists(slot)) error($sformatf("h2d_done for idle slot %0d", slot));
       else begin
+        // A completion error or timeout names the read's queue before the read is done
+        if (h2d_done_o.status inside {ST_CPL_UR, ST_CPL_CA, ST_POISON, ST_TIMEOUT}) begin
+          int queue;
+          queue = int'(qid(func_t'(slot_func[slot]), queue_t'(slot_func[slot] % QueuesPerFunc)));
+          if (!notice_at.exists(queue) || notice_at[queue] < slot_issued_at[slot])
+            error($sformatf("slot %0d ended with %s before a failure notice for its queue", slot,
+                            h2d_done_o.status.name()));
+        end
+
         // A read dropped by teardown writes only bursts presented before the teardown, and may
         // retire before they land, so its bytes stay allowed until the write side is empty
         if (slot_either.exists(slot) && h2d_done_o.status == ST_GATE_DROP) begin
@@ -778,7 +815,7 @@ module tb_cpl;
   // Tests
   initial begin
     reg_rsp_t rsp;
-    int tag, base_faults[16];
+    int tag, base_faults[16], base_notices;
     reg_valid_i = 1'b0;
     reg_req_i = '0;
     rd_issue_valid_i = 1'b0;
@@ -960,6 +997,7 @@ module tb_cpl;
     // Poison, UR, CA and CRS end data reads with nothing written
     $display("Test: completion errors");
     base_faults = fault_count;
+    base_notices = notice_count;
     data_read(fn(2), 64'h3000_0000, 256, dev_next, SEND_POISON_FIRST, ST_POISON);
     dev_next += 512;
     data_read(fn(2), 64'h3000_1000, 512, dev_next, SEND_UR, ST_CPL_UR);
@@ -1025,6 +1063,8 @@ module tb_cpl;
     if (faults(FK_CPL_POISON) - base_faults[FK_CPL_POISON] != 2) error("poison faults");
     if (faults(FK_CPL_UR) - base_faults[FK_CPL_UR] != 5) error("UR faults");
     if (faults(FK_CPL_CA) - base_faults[FK_CPL_CA] != 1) error("CA faults");
+    $display("  %0d failure notices for 4 failed data reads", notice_count - base_notices);
+    if (notice_count - base_notices != 4) error("failure notices of data reads");
     if (!walk_done.exists(WalkUr) || !walk_err[WalkUr]) error("walk UR not reported");
     if (!walk_done.exists(WalkCrs) || !walk_err[WalkCrs]) error("walk CRS not reported");
     if (!fetch_done.exists(FetchCrs) || fetch_status[FetchCrs] != ST_CPL_UR) begin
@@ -1274,6 +1314,7 @@ module tb_cpl;
     // Timeouts
     $display("Test: timeouts and quarantine");
     base_faults = fault_count;
+    base_notices = notice_count;
     reg_access(1'b1, MgCplTimeout, 64'h4, 1'b1, rsp);
     begin
       int dtag, wtag, ftag;
@@ -1362,6 +1403,8 @@ module tb_cpl;
       error($sformatf("%0d timeout faults", faults(FK_CPL_TIMEOUT) - base_faults[FK_CPL_TIMEOUT]));
     end
     if (faults(FK_CPL_UNEXPECTED) - base_faults[FK_CPL_UNEXPECTED] != 1) error("late completion");
+    $display("  failure notices for the timed-out data read: %0d", notice_count - base_notices);
+    if (notice_count - base_notices != 1) error("failure notice of the data timeout");
     reg_access(1'b1, MgCplTimeout, 64'h4000, 1'b1, rsp);
     check("cpl_timeout_quarantine", 1'b1);
     foreach (reqs[t]) if (reqs[t].tclass != TC_DATA) reqs.delete(t);

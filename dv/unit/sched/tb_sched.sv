@@ -26,8 +26,10 @@ module tb_sched;
   logic [NumCtx-1:0] stage_free;
   logic issued_valid;
   issued_t issued;
-  logic h2d_done_valid, d2h_done_valid;
+  logic h2d_done_valid, d2h_done_valid, h2d_fail_valid;
   req_done_t h2d_done, d2h_done;
+  qid_t h2d_fail_queue;
+  status_e h2d_fail_status;
   logic [NumQueue-1:0] halted;
   logic xlat_req_valid, xlat_req_ready, xlat_rsp_valid;
   xlat_req_t xlat_req;
@@ -88,6 +90,9 @@ module tb_sched;
       .h2d_done_i        (h2d_done),
       .d2h_done_valid_i  (d2h_done_valid),
       .d2h_done_i        (d2h_done),
+      .h2d_fail_valid_i  (h2d_fail_valid),
+      .h2d_fail_queue_i  (h2d_fail_queue),
+      .h2d_fail_status_i (h2d_fail_status),
       .halted_i          (halted),
       .xlat_req_valid_o  (xlat_req_valid),
       .xlat_req_ready_i  (xlat_req_ready),
@@ -613,6 +618,9 @@ module tb_sched;
     h2d_done = '0;
     d2h_done_valid = 1'b0;
     d2h_done = '0;
+    h2d_fail_valid = 1'b0;
+    h2d_fail_queue = '0;
+    h2d_fail_status = ST_OK;
     halted = '0;
     for (int f = 0; f < NumFunc; f++) begin
       func_sb[f] = '0;
@@ -1484,6 +1492,15 @@ module tb_sched;
                      slot_last_cycle[slot] - notice));
   endtask
 
+  // Name the queue of a failed read, as the completion intake does before the read's done
+  task automatic fail_read_queue(int func, int qnum, status_e status);
+    h2d_fail_valid = 1'b1;
+    h2d_fail_queue = qid(func_t'(func), queue_t'(qnum));
+    h2d_fail_status = status;
+    step();
+    h2d_fail_valid = 1'b0;
+  endtask
+
   // A descriptor with a failed request issues no more, and the next one on its context runs
   task automatic test_fail_stop();
     int read_slot, write_slot;
@@ -1592,6 +1609,61 @@ module tb_sched;
     check_quiet(behind, notice, "write behind a failed one that had left");
 
     bounce_halt(qid);
+    drain();
+  endtask
+
+  // A failed read named by its queue stops that queue's reads before the read's done comes
+  task automatic test_read_fail_queue_stop();
+    int first, behind, later, other_queue, write;
+    int writes_at_notice;
+    longint unsigned notice;
+
+    // Start a read of queue 6 with another behind it, and a write of the same queue
+    u_tags.min_latency = 100;
+    u_tags.max_latency = 200;
+    first = next_slot;
+    add_queue_desc(21, 6, 0, 64'h0000_0015_0000_0000, 48'h0, 65536);
+    behind = next_slot;
+    add_queue_desc(21, 6, 0, 64'h0000_0015_1000_0000, 48'h10000, 65536);
+    write = next_slot;
+    add_queue_desc(21, 6, 1, 64'h0000_0015_2000_0000, 48'h20000, 262144);
+    wait_requests(first, 3);
+    wait_requests(write, 3);
+
+    // Name the queue, then hand over one more read of it and one of queue 7
+    notice = cycle;
+    writes_at_notice = slot_observed[write];
+    fail_read_queue(21, 6, ST_CPL_CA);
+    later = next_slot;
+    add_queue_desc(21, 6, 0, 64'h0000_0015_3000_0000, 48'h30000, 4096);
+    other_queue = next_slot;
+    add_queue_desc(21, 7, 0, 64'h0000_0015_4000_0000, 48'h40000, 8192, 1'b0);
+    wait_cycles(2000);
+
+    // Check the stopped reads, the write and the other queue
+    check_quiet(first, notice, "read of the named queue");
+    if (slot_observed[behind] != 0 || slot_observed[later] != 0)
+      fail($sformatf("reads behind the named one issued %0d and %0d requests",
+                     slot_observed[behind], slot_observed[later]));
+    if (slot_issued[first] < 0 || slot_issued[behind] < 0 || slot_issued[later] < 0)
+      fail("a stopped read did not end");
+
+    // Reads held at the notice end with its status, and a later one with ST_GATE_DROP
+    $display("  stopped reads ended with %s, %s and %s", slot_status[first].name(),
+             slot_status[behind].name(), slot_status[later].name());
+    if (slot_status[first] != ST_CPL_CA || slot_status[behind] != ST_CPL_CA
+        || slot_status[later] != ST_GATE_DROP)
+      fail("a stopped read ended with the wrong status");
+    slot_expect_status[first] = ST_CPL_CA;
+    slot_expect_status[behind] = ST_CPL_CA;
+    if (slot_issued[other_queue] != slot_expected[other_queue])
+      fail("the read of another queue of the function did not run in full");
+    $display("  the write of the same queue issued %0d requests after the notice",
+             slot_observed[write] - writes_at_notice);
+    if (slot_observed[write] < writes_at_notice + 10)
+      fail("the write of the named queue stopped at the read notice");
+
+    bounce_halt(21 * int'(QueuesPerFunc) + 6);
     drain();
   endtask
 
@@ -1778,6 +1850,7 @@ module tb_sched;
       "fail_stop",
       "halt_stop",
       "fail_queue_stop",
+      "read_fail_queue_stop",
       "throughput",
       "fair_write",
       "fair_write_records",
@@ -1814,6 +1887,7 @@ module tb_sched;
       "fail_stop": test_fail_stop();
       "halt_stop": test_halt_stop();
       "fail_queue_stop": test_fail_queue_stop();
+      "read_fail_queue_stop": test_read_fail_queue_stop();
       "throughput": test_throughput();
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();

@@ -185,9 +185,7 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 - A descriptor behind a failed one in the same queue, but copying in the other direction, stops issuing only when
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
-  queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent. In the same direction,
-  `test_failed_descriptor_stops_discarded` sees one read 20 cycles after the UR against its 16, so the failure
-  notice reaches the scheduler later than the test allows.
+  queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
 - One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
