@@ -407,11 +407,11 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 8:00 min
      - ``reg_req_i`` (port) to a fault log entry
    * - bsp_wr
-     - 68,411
+     - 76,374
      - 4
-     - 534
+     - 536
      - 0
-     - 3:14 min
+     - 1:14 min
      - ``func_teardown_i`` (port) to ``wr_hdr_valid_o`` (port)
    * - bsp_regs
      - 12,701
@@ -421,12 +421,19 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 0:31 min
      - ``cq_i`` (port) to a register
    * - bsp_msix
-     - 92,318
+     - 90,871
      - 24
-     - -96
-     - 45
-     - 18:48 min
-     - ``event_i`` (port) to a message slot of ``u_msg``
+     - 116
+     - 0
+     - 2:55 min
+     - ``epoch_i`` (port) to ``old_busy_o`` (port)
+   * - bsp_cpl_move
+     - 33,503
+     - 0
+     - 214
+     - 0
+     - 0:23 min
+     - ``func_teardown_i`` (port) to ``drop_o`` (port)
    * - bsp_sched_quota
      - 39,984
      - 0
@@ -449,13 +456,17 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 9:54 min
      - ``halt_fault_i`` (port) to ``bme_emit_o`` (port)
 
+The bsp_msix, bsp_wr and bsp_cpl_move rows come from this tree, and the others from earlier trees. bsp_xlat has changed since its run.
+
 In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
 
-The bsp_msix, bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a machine loaded with about 18 jobs on 8 cores, so their Yosys times are longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
+The bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a machine loaded with about 18 jobs on 8 cores, so their Yosys times are longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
 
-Every failing endpoint of bsp_msix is now a message slot reached from the event port, 34 levels deep. The event goes through the function's slot count and the direct send into the free slot. The path had +22 ps and -49 ps in two runs before the last small changes to bsp_msix_msg, so it sits at the edge. bsp_queue_retire drives the event from the head of a four-entry FIFO, so the 600 ps input budget of the unit run overstates it, and the full-size run decides whether it fails. If it does, the event can be registered at the input of bsp_msix, at the cost of one cycle per message.
+In bsp_msix the worst path into a flop has +190 ps. It starts at ``func_sb_i`` (port), passes the function mask and the direct send and ends in a message slot. In bsp_wr the worst path into a flop has +591 ps, from ``axi_rvalid_i`` (port) to the emit FIFO.
 
-The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run.
+The AW valid of bsp_cpl_move is formed from the teardown bit of the burst's function, looked up in the same cycle. Its path from ``func_teardown_i`` to ``axi_awvalid_o`` has +420 ps against the port budgets. At the top level it starts at the teardown flops of bsp_func and ends at ``m_axi_awvalid_o``, and it has not been timed there.
+
+The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run. For bsp_msix and bsp_wr, both figures come from ``make synth SYN_UNITS=<unit>`` on this tree and on the tree just before the change.
 
 .. list-table::
    :header-rows: 1
@@ -479,6 +490,12 @@ The following paths were pipelined or shortened in the RTL after a unit run show
    * - bsp_func_log loss count, from the register request to ``overflow_q``
      - -122 ps, 34 failing endpoints, worst of bsp_func
      - The new faults are ranked twice, for a log with and without a pop in the same cycle, and every saturated sum of the count and a possible number of lost faults is formed ahead. The late pop decode then only selects.
+   * - bsp_msix event, from ``event_i`` to the message slots of ``u_msg``
+     - -96 ps, 45 failing endpoints, 34 levels, worst of bsp_msix
+     - The event is registered at the input of bsp_msix and judged in the next cycle, so every function message starts one cycle later. Each slot's match with the next event and scan functions is registered a cycle ahead, so the slot counts of the two functions need no compare. The worst path from the event register to a slot has +495 ps.
+   * - bsp_wr AR valid, from ``func_teardown_i`` to ``axi_arvalid_o``
+     - +482 ps port to port. At the top level the lookup sat between the teardown flops of bsp_func and ``m_axi_arvalid_o``.
+     - ARVALID leaves a flop. Its next value takes the teardown bit of the next burst's function, formed from the teardown and its start. The flop reaches the port in 154 ps, and the worst path into it has +1,110 ps.
 
 Timing exceptions
 -----------------

@@ -126,8 +126,25 @@ module bsp_msix
       .fill_data_o   (fill_data)
   );
 
+  // Register function events before they are judged
+  logic        event_head_valid_q;
+  msix_event_t event_head_q;
+  logic        event_load;
+  logic        event_take;
+
+  assign event_ready_o = init_q && (!event_head_valid_q || event_take);
+  assign event_load = event_valid_i && event_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) event_head_valid_q <= 1'b0;
+    else if (event_ready_o) event_head_valid_q <= event_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_load) event_head_q <= event_i;
+  end
+
   // Judge events against masks
-  logic event_take;
   logic event_masked;
   logic event_direct;
   logic inv_take;
@@ -136,8 +153,10 @@ module bsp_msix
   logic fault_vector_masked;
 
   // Merge an event in the cycle the function mask clears with the pending message
-  assign event_masked = func_masked[event_i.func] || vector_mask[{event_i.func, event_i.vector}]
-                        || (was_masked_q[event_i.func] && pending_q[event_i.func][event_i.vector]);
+  assign event_masked = func_masked[event_head_q.func]
+                        || vector_mask[{event_head_q.func, event_head_q.vector}]
+                        || (was_masked_q[event_head_q.func]
+                            && pending_q[event_head_q.func][event_head_q.vector]);
 
   assign inv_vector_masked = vector_mask[{FuncW'(0), inv_vector}];
   assign fault_vector_masked = vector_mask[{FuncW'(0), fault_vector}];
@@ -149,6 +168,7 @@ module bsp_msix
   logic    event_func_room;
   logic    scan_func_room;
   func_t   scan_func;
+  func_t   scan_next_func;
   vector_t scan_vector;
   logic    scan_alloc;
   logic    scan_pop;
@@ -166,9 +186,9 @@ module bsp_msix
       .deliver_i        (deliver),
       .vector_mask_i    (vector_mask),
       .pending_i        (pending_q),
-      .event_valid_i,
-      .event_ready_o,
-      .event_i,
+      .event_valid_i    (event_head_valid_q),
+      .event_ready_o    (),
+      .event_i          (event_head_q),
       .event_masked_i   (event_masked),
       .event_take_o     (event_take),
       .event_direct_o   (event_direct),
@@ -182,6 +202,7 @@ module bsp_msix
       .event_func_room_i(event_func_room),
       .scan_func_room_i (scan_func_room),
       .scan_func_o      (scan_func),
+      .scan_next_func_o (scan_next_func),
       .scan_vector_o    (scan_vector),
       .scan_alloc_o     (scan_alloc),
       .scan_pop_o       (scan_pop),
@@ -207,10 +228,13 @@ module bsp_msix
       .mask_write_i     (mask_write),
       .mask_entry_i     (mask_entry),
       .mask_value_i     (mask_value),
+      .event_load_i     (event_load),
+      .event_next_func_i(event_i.func),
       .event_direct_i   (event_direct),
-      .event_i,
+      .event_i          (event_head_q),
       .scan_alloc_i     (scan_alloc),
       .scan_func_i      (scan_func),
+      .scan_next_func_i (scan_next_func),
       .scan_vector_i    (scan_vector),
       .slot_free_o      (slot_free),
       .event_func_room_o(event_func_room),
@@ -252,8 +276,8 @@ module bsp_msix
     if (hold_valid) pending_set[hold_func][hold_vector] = 1'b1;
 
     // Hold back events on masked vectors
-    if (event_take && msix_en[event_i.func] && event_masked) begin
-      pending_set[event_i.func][event_i.vector] = 1'b1;
+    if (event_take && msix_en[event_head_q.func] && event_masked) begin
+      pending_set[event_head_q.func][event_head_q.vector] = 1'b1;
     end
     if (inv_take && (func_masked[0] || inv_vector_masked)) pending_set[0][inv_vector] = 1'b1;
     if (fault_take && (func_masked[0] || fault_vector_masked)) begin
@@ -297,7 +321,8 @@ module bsp_msix
   end
 
   `BSP_ASSERT(MsixPendingOneMessage, consumed_q |-> !pending_q[consumed_func_q][consumed_vector_q])
-  `BSP_ASSERT(MsixDirectUnmasked, event_direct |-> !vector_mask[{event_i.func, event_i.vector}])
+  `BSP_ASSERT(MsixDirectUnmasked,
+              event_direct |-> !vector_mask[{event_head_q.func, event_head_q.vector}])
   `BSP_ASSERT(MsixScanUnmasked, scan_alloc |-> !vector_mask[{scan_func, scan_vector}])
 `endif
 

@@ -39,6 +39,7 @@ module bsp_msix_event
 
     // Scan results
     output func_t                scan_func_o,
+    output func_t                scan_next_func_o,
     output logic  [MsixVecW-1:0] scan_vector_o,
     output logic                 scan_alloc_o,
     output logic                 scan_pop_o,
@@ -203,6 +204,7 @@ module bsp_msix_event
                         || (cand_valid_q && cand_func_q == scan_q && !scan_func_room_i);
 
   assign scan_func_o = cand_func_q;
+  assign scan_next_func_o = scan_q;
   assign scan_vector_o = scan_vector;
   assign scan_pop_o = scan_pop;
   assign head_masked_o = head_masked;

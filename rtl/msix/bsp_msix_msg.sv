@@ -21,10 +21,13 @@ module bsp_msix_msg
     input logic                      mask_value_i,
 
     // New messages
+    input  logic                       event_load_i,
+    input  func_t                      event_next_func_i,
     input  logic                       event_direct_i,
     input  msix_event_t                event_i,
     input  logic                       scan_alloc_i,
     input  func_t                      scan_func_i,
+    input  func_t                      scan_next_func_i,
     input  logic        [MsixVecW-1:0] scan_vector_i,
     output logic                       slot_free_o,
     output logic                       event_func_room_o,
@@ -110,7 +113,9 @@ module bsp_msix_msg
   logic [   NumMsg-1:0] slot_func_masked;
   logic [   NumMsg-1:0] slot_epoch;
   logic [   NumMsg-1:0] slot_scrub;
-  logic [     MsgW-1:0] free_index;
+  logic [   NumMsg-1:0] alloc_slot;
+  logic [   NumMsg-1:0] event_match_q;
+  logic [   NumMsg-1:0] scan_match_q;
   logic [MsgCountW-1:0] event_func_count;
   logic [MsgCountW-1:0] scan_func_count;
 
@@ -125,18 +130,43 @@ module bsp_msix_msg
     end
   end
 
-  // Find a free slot and count the slots of the two candidate functions
+  // Find the lowest free slot and count the slots of the two candidate functions
   always_comb begin
+    logic lower_free;
     event_func_count = '0;
     scan_func_count = '0;
-    free_index = '0;
+    lower_free = 1'b0;
     for (int m = 0; m < NumMsg; m++) begin
       slot_free[m] = (msg_q[m].state == MS_FREE);
-      if (!slot_free[m] && msg_q[m].func == event_i.func) event_func_count += 1'b1;
-      if (!slot_free[m] && msg_q[m].func == scan_func_i) scan_func_count += 1'b1;
+      alloc_slot[m] = slot_free[m] && !lower_free;
+      lower_free = lower_free || slot_free[m];
+      if (!slot_free[m] && event_match_q[m]) event_func_count += 1'b1;
+      if (!slot_free[m] && scan_match_q[m]) scan_func_count += 1'b1;
     end
-    for (int m = NumMsg - 1; m >= 0; m--) begin
-      if (slot_free[m]) free_index = MsgW'(m);
+  end
+
+  // Mark the slots of the two candidate functions a cycle ahead, from the function each slot
+  // will hold and the next event and scan functions. This keeps the slot compares off the paths
+  // from the candidates to a new message.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_match_q <= '0;
+      scan_match_q  <= '0;
+    end else begin
+      for (int m = 0; m < NumMsg; m++) begin
+        func_t event_func;
+        event_func = event_load_i ? event_next_func_i : event_i.func;
+        if (alloc_slot[m] && event_direct_i) begin
+          event_match_q[m] <= (event_i.func == event_func);
+          scan_match_q[m]  <= (event_i.func == scan_next_func_i);
+        end else if (alloc_slot[m] && scan_alloc_i) begin
+          event_match_q[m] <= (scan_func_i == event_func);
+          scan_match_q[m]  <= (scan_func_i == scan_next_func_i);
+        end else begin
+          event_match_q[m] <= (msg_q[m].func == event_func);
+          scan_match_q[m]  <= (msg_q[m].func == scan_next_func_i);
+        end
+      end
     end
   end
 
@@ -405,13 +435,13 @@ module bsp_msix_msg
           // A new message is never masked, except by a mask write in the same cycle
           default: begin
             msg_q[m].cancel <= 1'b0;
-            if (free_index == MsgW'(m) && event_direct_i) begin
+            if (alloc_slot[m] && event_direct_i) begin
               msg_q[m].state  <= MS_FILL;
               msg_q[m].func   <= event_i.func;
               msg_q[m].vector <= event_i.vector;
               msg_q[m].masked <= mask_write_i && mask_value_i
                                  && mask_entry_i == {event_i.func, event_i.vector};
-            end else if (free_index == MsgW'(m) && scan_alloc_i) begin
+            end else if (alloc_slot[m] && scan_alloc_i) begin
               msg_q[m].state  <= MS_FILL;
               msg_q[m].func   <= scan_func_i;
               msg_q[m].vector <= scan_vector_i;
@@ -492,6 +522,8 @@ module bsp_msix_msg
   end
 
   `BSP_ASSERT(MsixPerFuncBound, !over_cap)
+  `BSP_ASSERT(MsixEventFuncCount, event_func_count == func_count[event_i.func])
+  `BSP_ASSERT(MsixScanFuncCount, scan_func_count == func_count[scan_func_i])
   `BSP_ASSERT_STABLE(MsixXlatStable, xlat_req_valid_o, xlat_req_ready_i, xlat_req_o)
   `BSP_ASSERT_STABLE(MsixHdrStable, msi_hdr_valid_o, msi_hdr_ready_i, msi_hdr_o)
   `BSP_ASSERT_STABLE(MsixDataStable, msi_data_valid_o, msi_data_ready_i, msi_data_o)
@@ -500,7 +532,7 @@ module bsp_msix_msg
   `BSP_ASSERT(MsixRspExpected, xlat_rsp_valid_i |-> msg_q[rsp_slot].state == MS_XWAIT)
   `BSP_ASSERT(MsixFillOffered, fill_valid_q |-> msg_q[fill_slot_q].state == MS_FOUT)
   `BSP_ASSERT(MsixOneAlloc, !(event_direct_i && scan_alloc_i))
-  `BSP_ASSERT(MsixAllocFree, (event_direct_i || scan_alloc_i) |-> slot_free[free_index])
+  `BSP_ASSERT(MsixAllocFree, (event_direct_i || scan_alloc_i) |-> slot_free != '0)
   `BSP_ASSERT(
       MsixSendDeliverable,
       hdr_load |-> msix_en_i[msg_q[send_index].func] && !func_masked_i[msg_q[send_index].func])

@@ -455,6 +455,7 @@ module bsp_ep
     .rst_ni            (rst_n),
     .init_done_o     (wr_init_done),
     .func_teardown_i (func_teardown),
+    .func_teardown_start_i(func_teardown_start),
     .aperture_i      (aperture),
     .epoch_i         (epoch),
     .wr_req_valid_i  (wr_req_valid),

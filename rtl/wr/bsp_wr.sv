@@ -11,6 +11,7 @@ module bsp_wr
 
     // Function state
     input func_mask_t               func_teardown_i,
+    input func_mask_t               func_teardown_start_i,
     input aperture_t  [NumFunc-1:0] aperture_i,
     input func_mask_t               epoch_i,
 
@@ -223,10 +224,14 @@ module bsp_wr
   logic ar_split_q;
   logic ar_second_q;
   logic [7:0] ar_second_len_q;
+  logic [DevAddrW-1:12] ar_second_page_q;
   logic ar_shown_q;
+  logic ar_teardown_q;
+  logic ar_valid_q;
   logic rd_fifo_ready;
   logic chk_take;
   logic ar_live, ar_cut, ar_fire, ar_last, ar_done;
+  logic ar_busy_next, ar_failed_next, ar_shown_next, ar_teardown_next;
   logic rd_push, end_ready;
   read_job_t ar_out;
   logic [FlightW-1:0] flight_q;
@@ -240,13 +245,24 @@ module bsp_wr
   assign chk_ready = !chk_valid_q || chk_take;
 
   // Present no burst of a function in teardown. A burst once presented stays until taken, as AXI
-  // requires, so the check is made only before its first cycle.
+  // requires, so the check is made only before its first cycle. ARVALID leaves a flop, so the
+  // teardown bit of the burst is looked up a cycle ahead from the teardown and its start.
   assign ar_live = ar_busy_q && !ar_job_q.failed;
-  assign ar_cut = ar_live && !ar_shown_q && func_teardown_i[ar_job_q.job.func];
-  assign axi_arvalid_o = ar_live && !ar_cut;
+  assign ar_cut = ar_live && !ar_shown_q && ar_teardown_q;
+  assign axi_arvalid_o = ar_valid_q;
   assign ar_fire = axi_arvalid_o && axi_arready_i;
   assign ar_last = !ar_split_q || ar_second_q;
   assign ar_done = ar_busy_q && (ar_job_q.failed || ar_cut || (ar_fire && ar_last));
+
+  // Form the next state of the burst on AR
+  always_comb begin
+    func_t func;
+    func = chk_take ? chk_job_q.job.func : ar_job_q.job.func;
+    ar_busy_next = chk_take || (ar_busy_q && !ar_done);
+    ar_failed_next = chk_take ? chk_job_q.failed : ar_job_q.failed;
+    ar_shown_next = axi_arvalid_o && !axi_arready_i;
+    ar_teardown_next = func_teardown_i[func] || func_teardown_start_i[func];
+  end
 
   // Drop a request cut before its first burst
   always_comb begin
@@ -265,23 +281,28 @@ module bsp_wr
       ar_split_q <= 1'b0;
       ar_second_q <= 1'b0;
       ar_second_len_q <= '0;
+      ar_second_page_q <= '0;
       ar_shown_q <= 1'b0;
+      ar_teardown_q <= 1'b0;
+      ar_valid_q <= 1'b0;
       axi_araddr_o <= '0;
       axi_arlen_o <= '0;
     end else begin
-      ar_shown_q <= axi_arvalid_o && !axi_arready_i;
+      ar_shown_q <= ar_shown_next;
+      ar_teardown_q <= ar_teardown_next;
+      ar_valid_q <= ar_shown_next
+                    || (ar_busy_next && !ar_failed_next && !ar_teardown_next);
+      ar_busy_q <= ar_busy_next;
       if (chk_take) begin
-        ar_busy_q <= 1'b1;
         ar_split_q <= (chk_first_beats_q != chk_job_q.in_beats);
         ar_second_q <= 1'b0;
         ar_second_len_q <= 8'(chk_job_q.in_beats) - 8'(chk_first_beats_q) - 8'd1;
+        ar_second_page_q <= chk_axi_addr_q[DevAddrW-1:12] + 1'b1;
         axi_araddr_o <= {chk_axi_addr_q, 6'b0};
         axi_arlen_o <= 8'(chk_first_beats_q - 1'b1);
-      end else if (ar_done) begin
-        ar_busy_q <= 1'b0;
-      end else if (ar_fire) begin
+      end else if (ar_fire && !ar_last) begin
         ar_second_q  <= 1'b1;
-        axi_araddr_o <= {axi_araddr_o[DevAddrW-1:12] + 1'b1, 12'b0};
+        axi_araddr_o <= {ar_second_page_q, 12'b0};
         axi_arlen_o  <= ar_second_len_q;
       end
     end
@@ -679,6 +700,8 @@ module bsp_wr
   `BSP_ASSERT(NoReadInTeardown,
               axi_arvalid_o && !ar_shown_q |-> !func_teardown_i[ar_job_q.job.func])
   `BSP_ASSERT(ArShownHeld, ar_shown_q |-> axi_arvalid_o)
+  `BSP_ASSERT(ArValidFormed, axi_arvalid_o == (ar_live && !ar_cut))
+  `BSP_ASSERT(ArTeardownExact, ar_busy_q |-> ar_teardown_q == func_teardown_i[ar_job_q.job.func])
   `BSP_ASSERT(RdPushHasRoom, rd_push |-> rd_fifo_ready)
   `BSP_ASSERT(ArDoneHasRoom, ar_done |-> end_ready)
   `BSP_ASSERT(UnresolvedIsInAr, rd_valid && !end_valid |-> ar_busy_q && ar_second_q)
