@@ -80,6 +80,8 @@ package bsp_ref_pkg;
     bit entry_kept;
     addr_t entry_addr;
     longint unsigned entry_control;
+    addr_t old_addr;
+    bit old_allowed;
   endclass
 
   class ref_msi;
@@ -452,9 +454,10 @@ package bsp_ref_pkg;
       if (verbose) $display("[ref] msi f%0d v%0d addr %h data %h", func, vector, tr.pa, data);
     endfunction
 
+    // Every vector acts as masked while bus mastering is off
     protected function void msix_event(int func, int vector, ref_record record);
       if (!func_msix_en[func]) return;
-      if (func_msix_mask[func] || vector_masked(func, vector)) begin
+      if (func_msix_mask[func] || !func_bme[func] || vector_masked(func, vector)) begin
         if (!pending[func][vector]) pending_record[func][vector] = record;
         pending[func][vector] = 1;
         return;
@@ -463,7 +466,7 @@ package bsp_ref_pkg;
     endfunction
 
     protected function void deliver_pending(int func);
-      if (!func_msix_en[func] || func_msix_mask[func]) return;
+      if (!func_msix_en[func] || func_msix_mask[func] || !func_bme[func]) return;
       for (int v = 0; v < MsixVectors; v++) begin
         if (pending[func][v] && !vector_masked(func, v)) begin
           pending[func][v] = 0;
@@ -1240,6 +1243,32 @@ package bsp_ref_pkg;
 
     // Queries
 
+    // The record ring of a queue was mapped elsewhere after its doorbell. Records still to come
+    // go where the current tables put them, and the old place is left undetermined. With
+    // old_allowed a record may still use the leaf cached before the invalidation completes, so it
+    // is taken at either place and the new place is left undetermined too.
+    function void record_ring_moved(int func, int qnum, bit old_allowed);
+      ref_queue state = queues[func][qnum];
+      foreach (state.records[r]) begin
+        ref_record record = state.records[r];
+        xlat_result_t tr;
+        if (record.arrived) continue;
+        tr = translate(func, state.cpl_base + addr_t'(record.index) * 16, 1);
+        if (tr.fault != XF_NONE || tr.pa == record.addr) continue;
+        for (int i = 0; i < 16; i++) begin
+          set_host(tr.pa + addr_t'(i), host.read8(record.addr + addr_t'(i)));
+          if (host_unknown.exists(record.addr + addr_t'(i))) host_unknown[tr.pa + addr_t'(i)] = 1;
+        end
+        mark_unknown(1, record.addr, 16);
+        if (old_allowed) mark_unknown(1, tr.pa, 16);
+        record.old_addr = record.addr;
+        record.old_allowed = old_allowed;
+        record.addr = tr.pa;
+        if (verbose) $display("[ref] record f%0d q%0d index %0d moved from %h to %h", func, qnum,
+                              record.index, record.old_addr, record.addr);
+      end
+    endfunction
+
     function bit queue_halted(int func, int qnum);
       return queues[func][qnum].halted;
     endfunction
@@ -1353,7 +1382,7 @@ package bsp_ref_pkg;
         foreach (queues[func][q].records[r]) begin
           ref_record record = queues[func][q].records[r];
           if (record.arrived) continue;
-          if (record.addr == addr) begin
+          if (record.addr == addr || (record.old_allowed && record.old_addr == addr)) begin
             found = record;
             for (int skip = 0; skip < r; skip++) queues[func][q].records[skip].arrived = 1;
           end
@@ -1411,6 +1440,12 @@ package bsp_ref_pkg;
       foreach (live[i]) begin
         if (live[i].id <= desc.id || live[i].dest_is_host != desc.dest_is_host) continue;
         foreach (live[i].dest_addr[j]) begin
+          bit meets = 0;
+          foreach (desc.dest_addr[k])
+            if (overlaps(desc.dest_addr[k], desc.dest_len[k], live[i].dest_addr[j],
+                         live[i].dest_len[j]))
+              meets = 1;
+          if (!meets) continue;
           later_addr.push_back(live[i].dest_addr[j]);
           later_len.push_back(live[i].dest_len[j]);
         end
@@ -1640,7 +1675,7 @@ package bsp_ref_pkg;
 
     // An unmask may deliver a pending bit that the model is not sure of
     protected function void mixed_deliver_unsure(int func);
-      if (!func_msix_en[func] || func_msix_mask[func]) return;
+      if (!func_msix_en[func] || func_msix_mask[func] || !func_bme[func]) return;
       for (int v = 0; v < MsixVectors; v++) begin
         if (pending_unsure[func][v] && !vector_masked(func, v)) begin
           pending_unsure[func][v] = 0;

@@ -1407,5 +1407,7 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_xlat.sv"
 `include "dv/tests/bsp_tests_holds.sv"
 `include "dv/tests/bsp_tests_isolation.sv"
+`include "dv/tests/bsp_tests_fetch.sv"
+`include "dv/tests/bsp_tests_tenants.sv"
 
 endmodule
