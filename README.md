@@ -121,7 +121,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| Mixed random traffic, 100 more seeds | `make random` | no | see below |
+| Mixed random traffic, 100 more seeds | `make random` | no | 98 of 100 passed, seeds 143 and 151 failed, see below |
 | Synthesis | `make synth` | no | see above |
 | Place and route by unit at the reduced size | `make pnr` | no | not passed, see the known issues |
 
@@ -135,12 +135,16 @@ the test's wall time, and the run keeps the times in the build folder for the ne
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
-backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`). None of them has been run on this tree, only the four CI
-seeds. The last run, on the previous tree, covered seeds 101 to 120, 138, 140, 152 and 158, and all 24 passed.
-Earlier runs on earlier trees found these failures, each followed to its cause:
+backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`) on a testbench build of its own.
+On this tree `make random RANDOM_JOBS=2` ran all 100 seeds, in 8,512 s of test time (71 minutes two at a time)
+after a 9-minute build. 98 passed. Seeds 143 and 151 failed, both on faults of the design against the
+specification, and neither is fixed yet (see the known issues). Each run so far and each failure it found, with the
+cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
+| 101 to 200 | this tree | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, open), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, open) |
+| 101 to 120, 138, 140, 152, 158 | previous tree | 24 | none |
 | 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
 | 121 to 137 | start of the last round of fixes | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, fixed in bsp_sched_ctx), 136 (AXI read after teardown began, fixed in bsp_wr) |
 | 138 to 164 | with every fix above except bsp_sched_ctx and the slot division | 23 | 138, 140, 152, 158 (FLR done 659 to 1,017 cycles after the last completion or request; all four pass on this tree) |
@@ -192,6 +196,15 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
+- When NumVFs removes VFs and a later change restores them, a restored VF can come back with FK_QUEUE_HALT still set
+  in FN_FAULT, although a VF that joins must start from reset values. In seed 143 of `make random`, NumVFs went from
+  58 to 29 and back, and at the end f58 read 0x2000 while f30 to f57 read zero. The removal also logged
+  FK_QUEUE_HALT at ring position 0 for the removed VFs, one for each of their queues, until the log was full. The
+  specification names that halt only for a bus-master clear, so it does not say whether a removal should raise it.
+- INV_VECTOR can get one message fewer than the number of PF invalidation commands completed. In seed 151 of
+  `make random`, 21 commands were written and DONE reached 21, but 20 messages arrived. The two commands written
+  just after cycle 191,509 (scope all, then a range of f17) got a single message at cycle 193,705. Vector 15 and the
+  PF's function mask were never masked in that run.
 - Two cover points are not reached by any test (dv/coverage_known_misses.txt).
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
