@@ -6,6 +6,12 @@
   localparam int CoverNpHoldCycles = 300;
   localparam int CoverStormQueues = 16;
   localparam int CoverRewriteRounds = 4;
+  localparam int CoverLateRounds = 40;
+  localparam int CoverLateFirstLead = -12;
+  localparam int CoverLateTimeout = 8;
+  localparam int CoverRaceVector = 3;
+  localparam int CoverRaceFirstLead = -14;
+  localparam int CoverRaceLastLead = 10;
 
   // Queue a doorbell without waiting, so that several go out back to back
   function automatic void post_doorbell(int func, int queue);
@@ -322,7 +328,213 @@
     check_all(0);
   endtask
 
+  // Hold back the completions of a timed-out read of each queue until enough are kept
+  task automatic keep_late_completions(input int func, input int wanted);
+    int queue = 0;
+    reg_write(0, 1, int'(bsp_dpi_mg_reg(MgCplTimeoutReg)), longint'(CoverLateTimeout), 4);
+    while (bsp_tb_top.u_host.late_cpls.size() < wanted && queue < 16) begin
+      addr_t iova = host_alloc(func, 512, 512);
+      addr_t pa = host_pa(func, iova, 0);
+      addr_t dev_off = dev_alloc(func, 512, 512);
+      int kept = bsp_tb_top.u_host.late_cpls.size();
+      longint unsigned stop = cycle + 20_000;
+      setup_queue(func, queue, 5, 0);
+      fill_source(func, DIR_H2D, iova, dev_off, 512);
+      host_inject(pa, 512, HE_DROP);
+      bsp_tb_top.u_host.late_base = pa;
+      bsp_tb_top.u_host.late_size = 512;
+      bsp_tb_top.u_host.late_delay = 64'd1 << 40;
+      post_copy(func, queue, DIR_H2D, iova, dev_off, 512, 0, int'(ST_TIMEOUT));
+      ring_doorbell(func, queue);
+      while (bsp_tb_top.u_host.late_cpls.size() == kept && cycle < stop) wait_cycles(16);
+      if (bsp_tb_top.u_host.late_cpls.size() == kept)
+        tb_error($sformatf("read of f%0d q%0d at %h never reached the host", func, queue, pa));
+      expect_log(func, queue, FK_CPL_TIMEOUT, longint'(pa));
+      expect_log(func, queue, FK_QUEUE_HALT, AnyAddr);
+      queue++;
+    end
+    wait_records(40_000);
+    wait_cycles(500);
+    for (int q = 0; q < queue; q++) expect_halt(func, q, ST_TIMEOUT);
+    clear_host_errors();
+    tb_note($sformatf("%0d completions of %0d timed-out reads held back",
+                      bsp_tb_top.u_host.late_cpls.size(), queue));
+  endtask
+
+  // A ring size fault gives a descriptor fault and a halt in one cycle. A late completion sent
+  // at a swept offset from that write adds a third fault, so one offset lines the three up.
+  task automatic test_fault_log_three_in_one_cycle();
+    int lead_first = CoverLateFirstLead;
+    int unexpected = 0;
+    int first_place = -1;
+    int last_place = -1;
+    set_budget(200_000);
+    init_dut();
+    faults_seen.delete();
+    fault_cases.delete();
+    bring_up(1, 0, 0);
+    enable_function(2);
+    keep_late_completions(1, CoverLateRounds);
+    check_faults();
+    if (bsp_tb_top.u_host.late_cpls.size() < CoverLateRounds)
+      tb_error($sformatf("only %0d late completions kept, need %0d",
+                         bsp_tb_top.u_host.late_cpls.size(), CoverLateRounds));
+
+    // Enable f2 queue 0 with an illegal ring size against each completion offset
+    for (int round = 0; round < CoverLateRounds && bsp_tb_top.u_host.late_cpls.size() > 0;
+         round++) begin
+      int lead = lead_first + round;
+      int logged = faults_seen.size();
+      longint unsigned start;
+      cpl_hdr_t late_hdr = cpl_hdr_t'(bsp_tb_top.u_host.late_cpls[0].tlp.hdr);
+      reg_write(2, 0, int'(bsp_dpi_queue_reg(0, QCtrl)), longint'(bsp_dpi_queue_ctrl(0, 5, 0)),
+                4);
+      wait_cycles(16);
+      start = cycle + 32;
+      bsp_tb_top.u_host.late_cpls[0].send_cycle = longint'(start) + longint'(lead);
+`ifdef BSP_REF_MODEL
+      if (ref_model != null) ref_model.expect_fault(1, 0, int'(FK_CPL_UNEXPECTED), 1);
+`endif
+      expect_log(1, 0, FK_CPL_UNEXPECTED, longint'(late_hdr.tag));
+      wait_cycles(int'(start - cycle));
+      bsp_tb_top.u_mmio.mmio_post(2, int'(bsp_dpi_bar(0)), int'(bsp_dpi_queue_reg(0, QCtrl)),
+                                  longint'(bsp_dpi_queue_ctrl(1, 0, 0)), 4);
+      wait_cycles(120);
+
+      // Expect the descriptor fault, the halt and the late completion, and nothing else
+      check_faults();
+      if (faults_seen.size() - logged != 3)
+        tb_error($sformatf("completion lead %0d: %0d log entries, expected 3", lead,
+                           faults_seen.size() - logged));
+      begin
+        int place = -1;
+        for (int i = logged; i < faults_seen.size(); i++)
+          if (faults_seen[i].kind == int'(FK_CPL_UNEXPECTED)) begin
+            unexpected++;
+            place = i - logged;
+          end
+
+        // Check that a later completion never goes into the log ahead of an earlier one
+        if (place < last_place)
+          tb_error($sformatf("completion lead %0d: late completion at place %0d, was %0d", lead,
+                             place, last_place));
+        if (place != last_place)
+          tb_note($sformatf("completion lead %0d: late completion at place %0d of 0 to 2", lead,
+                            place));
+        if (round == 0) first_place = place;
+        last_place = place;
+      end
+    end
+    tb_note($sformatf("%0d late completions logged over leads %0d to %0d", unexpected, lead_first,
+                      lead_first + CoverLateRounds - 1));
+    if (unexpected != CoverLateRounds)
+      tb_error($sformatf("%0d late completions logged, expected %0d", unexpected,
+                         CoverLateRounds));
+
+    // Expect the sweep to start with the completion ahead of both queue faults and end behind them
+    if (first_place != 0 || last_place != 2)
+      tb_error($sformatf("late completion at place %0d first and %0d last, expected 0 and 2",
+                         first_place, last_place));
+    expect_halt(2, 0, ST_DESC_ERR);
+    expect_log(2, 0, FK_DESC, 0);
+    expect_log(2, 0, FK_QUEUE_HALT, 0);
+
+    // Compare the log with the cases and the status with the model
+    check_log_fields();
+    check_fault_status(1, kind_bits(1));
+    check_fault_status(2, kind_bits(2));
+    check_all();
+  endtask
+
+  // Rewrite an entry of the PF with the value it holds. The outcome of changing an unmasked entry
+  // while its message forms is not specified, so only a rewrite has one right message.
+  function automatic void post_entry_rewrite(int vector, bit address);
+    int field = address ? MsixAddrLo : MsixData;
+    int offset = int'(bsp_dpi_msix_reg(vector, field));
+    if (address)
+      bsp_tb_top.u_mmio.mmio_post(0, int'(bsp_dpi_bar(0)), offset, longint'(msi_addr(0, vector)),
+                                  8);
+    else
+      bsp_tb_top.u_mmio.mmio_post(0, int'(bsp_dpi_bar(0)), offset,
+                                  longint'(32'(32'hb5b0_0000 | 32'(vector))), 4);
+  endfunction
+
+  // Pend an invalidation event on a PF vector under the function mask, then clear the mask
+  // against a rewrite of the entry. A negative lead clears the mask first.
+  task automatic race_fill_rewrite(input int vector, input bit address, input int lead);
+    longint unsigned data;
+    longint unsigned seen_at;
+    longint unsigned stop;
+    int earlier;
+    read_inv_status(data);
+    reg_write(0, 1, int'(bsp_dpi_mg_reg(MgInvCmdReg)),
+              longint'(bsp_dpi_inv_cmd(InvScopeFunc, 1, 0)), 4);
+    wait_inv_done(inv_done(data), 5000, seen_at);
+    wait_cycles(50);
+    expect_pba(0, 32'(1) << vector, "pending bit under the function mask");
+
+    // Race the message's entry read against the rewrite
+    earlier = messages_for(0, vector);
+    irq_owed[owed_key(0, 15)] = 1;
+    if (lead >= 0) begin
+      post_entry_rewrite(vector, address);
+      wait_cycles(lead);
+      bsp_tb_top.u_sb.set_msix(0, 1, 0);
+    end else begin
+      bsp_tb_top.u_sb.set_msix(0, 1, 0);
+      wait_cycles(-lead - 1);
+      post_entry_rewrite(vector, address);
+    end
+    stop = cycle + 4000;
+    while (messages_for(0, vector) == earlier && cycle < stop) wait_cycles(8);
+    wait_cycles(100);
+
+    // Expect one message with the entry as written
+    if (messages_for(0, vector) - earlier != 1) begin
+      tb_error($sformatf("%s rewrite, lead %0d: %0d messages, expected 1",
+                         address ? "address" : "data", lead, messages_for(0, vector) - earlier));
+    end else begin
+      msi_msg_t message = msi_log[msi_log.size() - 1];
+      if (message.addr != msi_addr(0, vector) || message.data != (32'hb5b0_0000 | 32'(vector)))
+        tb_error($sformatf("%s rewrite, lead %0d: message to %h data %h, entry holds %h data %h",
+                           address ? "address" : "data", lead, message.addr, message.data,
+                           msi_addr(0, vector), 32'hb5b0_0000 | 32'(vector)));
+    end
+    expect_pba(0, 0, "pending bits after the race");
+    bsp_tb_top.u_sb.set_msix(0, 1, 1);
+    wait_cycles(20);
+  endtask
+
+  // A PF message reads its entry while a write of the same entry lands, once for the address
+  // and once for the data, swept over the lead of the unmask so that one lead meets the write
+  task automatic test_msix_fill_races_entry_write();
+    int rounds = 0;
+    set_budget(200_000);
+    init_dut();
+    enable_function(1);
+    setup_function(0);
+    setup_vector(0, CoverRaceVector);
+    bsp_tb_top.u_sb.set_msix(0, 1, 1);
+    queue_vector[owed_key(0, 15)] = CoverRaceVector;
+    reg_write(0, 1, int'(bsp_dpi_mg_reg(MgPfVectorReg)), longint'(32'(32'h10 | CoverRaceVector)),
+              4);
+    for (int address = 0; address < 2; address++) begin
+      tb_note($sformatf("rewriting the %s of PF vector %0d, leads %0d to %0d",
+                        (address != 0) ? "address" : "data", CoverRaceVector, CoverRaceFirstLead,
+                        CoverRaceLastLead));
+      for (int lead = CoverRaceFirstLead; lead <= CoverRaceLastLead; lead++) begin
+        race_fill_rewrite(CoverRaceVector, address[0], lead);
+        rounds++;
+      end
+    end
+    tb_note($sformatf("%0d messages over %0d rounds", messages_for(0, CoverRaceVector), rounds));
+    irq_owed[owed_key(0, 15)] = 0;
+    check_all();
+  endtask
+
   `BSP_TEST("test_fault_log_many_at_once", test_fault_log_many_at_once)
   `BSP_TEST("test_msix_mask_queued_events", test_msix_mask_queued_events)
   `BSP_TEST("test_msix_table_read_after_write", test_msix_table_read_after_write)
   `BSP_TEST("test_mmio_np_read_without_credit", test_mmio_np_read_without_credit)
+  `BSP_TEST("test_fault_log_three_in_one_cycle", test_fault_log_three_in_one_cycle)
+  `BSP_TEST("test_msix_fill_races_entry_write", test_msix_fill_races_entry_write)

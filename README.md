@@ -115,7 +115,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
 | Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 93 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 27 and 21 |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.4% of lines, 97.0% of branches, 7 of 9 cover points (two listed in dv/coverage_known_misses.txt) |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.4% of lines, 97.0% of branches and 7 of 9 cover points in the full run before `test_msix_fill_races_entry_write` and `test_fault_log_three_in_one_cycle` were listed. In a coverage build of this tree, these two tests reach the other two points, TableCoverForward and LogCoverManyAtOnce |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
 | SymbiYosys proofs, full set | `make formal` | no, about 25 minutes | all 10 tasks passed in 1,375 s (depths in formal/sby/README.rst) on a tree whose RTL differs from this one only in bsp_queue, which no proof reads |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
@@ -192,7 +192,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
-- Two cover points are not reached by any test (dv/coverage_known_misses.txt).
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_msix misses timing alone by 96 ps on paths
   from its event port into the message slots. The AXI AR and AW valid outputs depend on a lookup of the function's
