@@ -428,12 +428,19 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 2:55 min
      - ``epoch_i`` (port) to ``old_busy_o`` (port)
    * - bsp_cpl_move
-     - 33,503
+     - 33,943
      - 0
-     - 214
+     - 231
      - 0
-     - 0:23 min
+     - 0:29 min
      - ``func_teardown_i`` (port) to ``drop_o`` (port)
+   * - bsp_cpl_drain
+     - 101,305
+     - 4
+     - 224
+     - 0
+     - 1:35 min
+     - ``func_teardown_i`` (port) to the ready list pointer of ``u_ready``
    * - bsp_sched_quota
      - 39,984
      - 0
@@ -456,7 +463,7 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 9:54 min
      - ``halt_fault_i`` (port) to ``bme_emit_o`` (port)
 
-The bsp_msix, bsp_wr and bsp_cpl_move rows come from this tree, and the others from earlier trees. bsp_xlat has changed since its run.
+The bsp_msix, bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from this tree, and the others from earlier trees. bsp_xlat has changed since its run.
 
 In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
 
@@ -464,9 +471,9 @@ The bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a mac
 
 In bsp_msix the worst path into a flop has +190 ps. It starts at ``func_sb_i`` (port), passes the function mask and the direct send and ends in a message slot. In bsp_wr the worst path into a flop has +591 ps, from ``axi_rvalid_i`` (port) to the emit FIFO.
 
-The AW valid of bsp_cpl_move is formed from the teardown bit of the burst's function, looked up in the same cycle. Its path from ``func_teardown_i`` to ``axi_awvalid_o`` has +420 ps against the port budgets. At the top level it starts at the teardown flops of bsp_func and ends at ``m_axi_awvalid_o``, and it has not been timed there.
+In bsp_cpl_move the worst path into a flop has +851 ps, from ``func_teardown_i`` (port) to the drop marks of the job queue. The new port ``aw_seq_next_o`` is reached from ``axi_awready_i`` (port) with +473 ps. In the bsp_cpl_drain run, which contains bsp_cpl_move and bsp_cpl_retire, that path goes on through the early-retire marks into ``aw_early_q`` with +773 ps. The worst path into ``aw_early_q`` has +676 ps, from ``func_teardown_i`` through the response queue push, and the worst path into the AWVALID flop has +576 ps.
 
-The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run. For bsp_msix and bsp_wr, both figures come from ``make synth SYN_UNITS=<unit>`` on this tree and on the tree just before the change.
+The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run. For bsp_msix, bsp_wr and bsp_cpl_move, both figures come from ``make synth SYN_UNITS=<unit>`` on this tree and on the tree just before the change.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +503,9 @@ The following paths were pipelined or shortened in the RTL after a unit run show
    * - bsp_wr AR valid, from ``func_teardown_i`` to ``axi_arvalid_o``
      - +482 ps port to port. At the top level the lookup sat between the teardown flops of bsp_func and ``m_axi_arvalid_o``.
      - ARVALID leaves a flop. Its next value takes the teardown bit of the next burst's function, formed from the teardown and its start. The flop reaches the port in 154 ps, and the worst path into it has +1,110 ps.
+   * - bsp_cpl_move AW valid, from ``func_teardown_i`` to ``axi_awvalid_o``
+     - +420 ps port to port. At the top level the lookup sat between the teardown flops of bsp_func and ``m_axi_awvalid_o``.
+     - AWVALID leaves a flop. Its next value takes the teardown bit, formed from the teardown and its start, and the early-retire mark from bsp_cpl_retire, both for the address that will be at the head. The address queue no longer uses bsp_fifo, so that the address after the head can be read for the lookup. The flop reaches the port in 150 ps, and the worst path into it has +866 ps, from ``func_teardown_i`` through the start of a job.
 
 Timing exceptions
 -----------------

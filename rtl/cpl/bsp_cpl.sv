@@ -17,6 +17,7 @@ module bsp_cpl
 
     // Function state
     input func_mask_t               func_teardown_i,
+    input func_mask_t               func_teardown_start_i,
     input aperture_t  [NumFunc-1:0] aperture_i,
     input func_mask_t               epoch_i,
 
@@ -369,6 +370,7 @@ module bsp_cpl
       .clk_i,
       .rst_ni,
       .func_teardown_i,
+      .func_teardown_start_i,
       .aperture_i,
       .issue_valid_i    (issue_take),
       .issue_i          (rd_issue_i),

@@ -9,6 +9,7 @@ module bsp_cpl_drain
     input logic                     clk_i,
     input logic                     rst_ni,
     input func_mask_t               func_teardown_i,
+    input func_mask_t               func_teardown_start_i,
     input aperture_t  [NumFunc-1:0] aperture_i,
 
     // Issue record
@@ -124,8 +125,8 @@ module bsp_cpl_drain
   logic retire_done_valid;
   req_done_t retire_done;
   func_t retire_done_func;
-  seq_t resp_seq, ended_seq, flushed_seq, issued_seq, aw_seq;
-  logic ended_valid, flushed_valid, issued_valid, aw_early;
+  seq_t resp_seq, ended_seq, flushed_seq, issued_seq, aw_seq_next;
+  logic ended_valid, flushed_valid, issued_valid, aw_early_next;
 
   // Pop a read only when every queue it may enter has room. A function can enter teardown while
   // its read is being shaped, so a live read also needs room in the purge queue.
@@ -326,6 +327,7 @@ module bsp_cpl_drain
       .clk_i,
       .rst_ni,
       .func_teardown_i,
+      .func_teardown_start_i,
       .job_push_i     (job_push),
       .job_i          (job_d),
       .job_count_o    (job_count),
@@ -345,8 +347,8 @@ module bsp_cpl_drain
       .flushed_seq_o  (flushed_seq),
       .issued_valid_o (issued_valid),
       .issued_seq_o   (issued_seq),
-      .aw_seq_o       (aw_seq),
-      .aw_early_i     (aw_early),
+      .aw_seq_next_o  (aw_seq_next),
+      .aw_early_next_i(aw_early_next),
       .list_block_i   (purge_fire),
       .list_read_o,
       .list_tag_o,
@@ -389,8 +391,8 @@ module bsp_cpl_drain
       .flushed_seq_i  (flushed_seq),
       .issued_valid_i (issued_valid),
       .issued_seq_i   (issued_seq),
-      .aw_seq_i       (aw_seq),
-      .aw_early_o     (aw_early),
+      .aw_seq_next_i  (aw_seq_next),
+      .aw_early_next_o(aw_early_next),
       .start_i        (start),
       .start_dropped_i(start_dropped),
       .sent_valid_i   (sent_valid),

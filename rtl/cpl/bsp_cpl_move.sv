@@ -9,6 +9,7 @@ module bsp_cpl_move
     input logic       clk_i,
     input logic       rst_ni,
     input func_mask_t func_teardown_i,
+    input func_mask_t func_teardown_start_i,
 
     // Jobs and their write addresses
     input  logic                               job_push_i,
@@ -38,8 +39,8 @@ module bsp_cpl_move
     output seq_t flushed_seq_o,
     output logic issued_valid_o,
     output seq_t issued_seq_o,
-    output seq_t aw_seq_o,
-    input  logic aw_early_i,
+    output seq_t aw_seq_next_o,
+    input  logic aw_early_next_i,
 
     // Line buffer
     input  logic                   list_block_i,
@@ -79,6 +80,8 @@ module bsp_cpl_move
   localparam int unsigned JobPtrW = $clog2(JobDepth);
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned OwedW = $clog2(MaxReqBeats + 1);
+  localparam int unsigned AwPtrW = $clog2(AwDepth);
+  localparam int unsigned AwCountW = $clog2(AwDepth + 1);
   localparam logic [AxiIdW-1:0] WriteId = '0;
 
   typedef struct packed {
@@ -141,11 +144,15 @@ module bsp_cpl_move
   seq_t end_seq_q;
 
   // Address and data queues
-  logic aw_ready, aw_valid, aw_pop;
+  aw_entry_t [AwDepth-1:0] aw_q;
+  logic [AwDepth-1:0] aw_dropped_q;
+  logic [AwPtrW-1:0] aw_head_q, aw_tail_q, aw_start_q;
+  logic [AwCountW-1:0] aw_count_q, aw_started_q, aw_started_next;
   aw_entry_t aw_head;
-  logic aw_drop_valid, aw_drop, aw_drop_ready;
+  logic aw_mark, aw_started, aw_pop;
   logic aw_live, aw_cut, aw_fire, aw_last;
-  logic aw_second_q, aw_shown_q, aw_sent_q;
+  logic aw_second_q, aw_shown_q, aw_sent_q, aw_teardown_q, aw_early_q, aw_valid_q;
+  logic aw_live_next, aw_shown_next, aw_teardown_next, aw_valid_next;
   logic w_in, w_ready, w_valid, w_take;
   w_beat_t w_d, w_head;
   logic [$clog2(WDepth+1)-1:0] w_count;
@@ -153,6 +160,10 @@ module bsp_cpl_move
 
   function automatic logic [JobPtrW-1:0] next_job(logic [JobPtrW-1:0] pointer);
     return (pointer == JobPtrW'(JobDepth - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
+  function automatic logic [AwPtrW-1:0] next_aw(logic [AwPtrW-1:0] pointer);
+    return (pointer == AwPtrW'(AwDepth - 1)) ? '0 : pointer + 1'b1;
   endfunction
 
   // Hold jobs in order
@@ -372,63 +383,88 @@ module bsp_cpl_move
   assign axi_wstrb_o  = w_head.strb;
   assign axi_wlast_o  = w_head.last;
 
-  // Send one or two bursts, or pass over those of a dropped job
-  bsp_fifo #(
-      .Width($bits(aw_entry_t)),
-      .Depth(AwDepth)
-  ) u_aw (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (aw_push_i),
-      .in_ready_o (aw_ready),
-      .in_data_i  (aw_i),
-      .out_valid_o(aw_valid),
-      .out_ready_i(aw_pop),
-      .out_data_o (aw_head),
-      .count_o    (aw_count_o)
-  );
+  // Hold the write addresses in job order, each marked as dropped or not when its job starts
+  assign aw_mark = start_o && !job.discard;
+  assign aw_head = aw_q[aw_head_q];
+  assign aw_count_o = aw_count_q;
+  assign aw_started = (aw_started_q != '0);
 
-  bsp_fifo #(
-      .Width(1),
-      .Depth(AwDepth)
-  ) u_aw_drop (
-      .clk_i,
-      .rst_ni,
-      .clear_i    (1'b0),
-      .in_valid_i (start_o && !job.discard),
-      .in_ready_o (aw_drop_ready),
-      .in_data_i  (skip),
-      .out_valid_o(aw_drop_valid),
-      .out_ready_i(aw_pop),
-      .out_data_o (aw_drop),
-      .count_o    ()
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_head_q    <= '0;
+      aw_tail_q    <= '0;
+      aw_start_q   <= '0;
+      aw_count_q   <= '0;
+      aw_started_q <= '0;
+      aw_dropped_q <= '0;
+    end else begin
+      if (aw_push_i) aw_tail_q <= next_aw(aw_tail_q);
+      if (aw_mark) begin
+        aw_start_q <= next_aw(aw_start_q);
+        aw_dropped_q[aw_start_q] <= skip;
+      end
+      if (aw_pop) aw_head_q <= next_aw(aw_head_q);
+      aw_count_q   <= aw_count_q + AwCountW'(aw_push_i) - AwCountW'(aw_pop);
+      aw_started_q <= aw_started_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_push_i) aw_q[aw_tail_q] <= aw_i;
+  end
 
   // Present no burst whose function is in teardown or whose job has retired. A burst once
   // presented stays until taken, as AXI requires, so the check is made only before its first
-  // cycle.
-  assign aw_live = aw_valid && aw_drop_valid && !aw_drop;
-  assign aw_seq_o = aw_head.seq;
-  assign aw_cut = aw_live && !aw_shown_q && (func_teardown_i[aw_head.func] || aw_early_i);
+  // cycle. AWVALID leaves a flop, so both checks are looked up a cycle ahead for the address that
+  // will then be at the head.
+  assign aw_live = aw_started && !aw_dropped_q[aw_head_q];
+  assign aw_cut = aw_live && !aw_shown_q && (aw_teardown_q || aw_early_q);
   assign aw_last = aw_second_q || aw_head.second_burst == '0;
-  assign axi_awvalid_o = aw_live && !aw_cut;
+  assign axi_awvalid_o = aw_valid_q;
   assign aw_fire = axi_awvalid_o && axi_awready_i;
   assign axi_awid_o = WriteId;
   assign axi_awaddr_o = aw_second_q ? {aw_head.next_page, 12'b0} : {aw_head.line_addr, 6'b0};
   assign axi_awlen_o = 8'(aw_second_q ? aw_head.second_burst : aw_head.first_burst) - 8'd1;
   assign axi_awsize_o = 3'd6;
   assign axi_awburst_o = 2'b01;
-  assign aw_pop = (aw_valid && aw_drop_valid && aw_drop) || ((aw_fire || aw_cut) && aw_last);
+  assign aw_pop = (aw_started && aw_dropped_q[aw_head_q]) || ((aw_fire || aw_cut) && aw_last);
   assign burst_push = aw_cut || (axi_awvalid_o && !aw_shown_q);
+
+  // Form the next state of the head. An address pushed in this cycle belongs to a job that has not
+  // started, so it cannot be live in the next cycle, and only addresses already held are looked
+  // up. Both lookups are made for the head and for the address after it, and the pop selects.
+  always_comb begin
+    logic [AwPtrW-1:0] after;
+    logic [AwCountW-1:0] started_left;
+    logic dropped;
+    func_mask_t stopping;
+    after = next_aw(aw_head_q);
+    started_left = aw_started_q - AwCountW'(aw_pop);
+    stopping = func_teardown_i | func_teardown_start_i;
+    aw_started_next = started_left + AwCountW'(aw_mark);
+    if (started_left == '0) dropped = skip;
+    else dropped = aw_pop ? aw_dropped_q[after] : aw_dropped_q[aw_head_q];
+    aw_live_next = (aw_started_next != '0) && !dropped;
+    aw_shown_next = axi_awvalid_o && !axi_awready_i;
+    aw_seq_next_o = aw_pop ? aw_q[after].seq : aw_head.seq;
+    aw_teardown_next = aw_pop ? stopping[aw_q[after].func] : stopping[aw_head.func];
+  end
+
+  assign aw_valid_next = aw_shown_next || (aw_live_next && !aw_teardown_next && !aw_early_next_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_second_q <= 1'b0;
-      aw_shown_q  <= 1'b0;
-      aw_sent_q   <= 1'b0;
+      aw_second_q   <= 1'b0;
+      aw_shown_q    <= 1'b0;
+      aw_sent_q     <= 1'b0;
+      aw_teardown_q <= 1'b0;
+      aw_early_q    <= 1'b0;
+      aw_valid_q    <= 1'b0;
     end else begin
-      aw_shown_q <= axi_awvalid_o && !axi_awready_i;
+      aw_shown_q    <= aw_shown_next;
+      aw_teardown_q <= aw_teardown_next;
+      aw_early_q    <= aw_early_next_i;
+      aw_valid_q    <= aw_valid_next;
       if (aw_pop) begin
         aw_second_q <= 1'b0;
         aw_sent_q   <= 1'b0;
@@ -452,6 +488,9 @@ module bsp_cpl_move
   logic [8:0] w_lens_q[$];
   logic [8:0] w_beats_q;
   logic w_end, w_len_ok, aw_len_ok;
+  seq_t aw_seq_ahead_q;
+
+  always_ff @(posedge clk_i) aw_seq_ahead_q <= aw_seq_next_o;
 
   assign w_end = axi_wvalid_o && axi_wready_i && axi_wlast_o;
 
@@ -503,12 +542,18 @@ module bsp_cpl_move
   `BSP_ASSERT(AwLenMatchesW, axi_awvalid_o && axi_awready_i |-> aw_len_ok)
   `BSP_ASSERT(AwInsidePage, axi_awvalid_o |-> 32'(axi_awaddr_o[11:6]) + 32'(axi_awlen_o) < 64)
   `BSP_ASSERT(JobNoOverflow, job_push_i |-> job_count_q != JobCountW'(JobDepth))
-  `BSP_ASSERT(AwNoOverflow, aw_push_i |-> aw_ready)
+  `BSP_ASSERT(AwNoOverflow, aw_push_i |-> aw_count_q != AwCountW'(AwDepth))
   `BSP_ASSERT(WNoOverflow, w_in |-> w_ready)
-  `BSP_ASSERT(AwDropNoOverflow, start_o && !job.discard |-> aw_drop_ready)
+  `BSP_ASSERT(AwMarkHasEntry, aw_mark |-> aw_started_q != aw_count_q)
   `BSP_ASSERT(BurstNoOverflow, burst_push |-> burst_ready)
   `BSP_ASSERT(AwCutNotShown, aw_cut |-> !aw_shown_q && !axi_awvalid_o)
   `BSP_ASSERT(AwShownHeld, aw_shown_q |-> axi_awvalid_o)
+  `BSP_ASSERT(AwValidFormed, axi_awvalid_o == (aw_live && !aw_cut))
+  `BSP_ASSERT(AwNotInTeardown, axi_awvalid_o && !aw_shown_q |-> !func_teardown_i[aw_head.func])
+  `BSP_ASSERT(AwTeardownKept, aw_live && func_teardown_i[aw_head.func] |-> aw_teardown_q)
+  `BSP_ASSERT(AwTeardownExact,
+              aw_live && !aw_early_q |-> aw_teardown_q == func_teardown_i[aw_head.func])
+  `BSP_ASSERT(AwSeqAhead, aw_live |-> aw_seq_ahead_q == aw_head.seq)
   `BSP_ASSERT(DropNotStarted, skip |-> item_q == '0)
   `BSP_ASSERT(DropTakeValid, drop_take_i |-> drop_valid_o)
   `BSP_ASSERT(CommittedLive, item_q != '0 |-> job_valid && !job_dropped)

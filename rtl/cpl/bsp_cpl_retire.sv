@@ -24,9 +24,10 @@ module bsp_cpl_retire
     input logic issued_valid_i,
     input seq_t issued_seq_i,
 
-    // Whether the job owning the address at the head of the AW queue has already retired
-    input  seq_t aw_seq_i,
-    output logic aw_early_o,
+    // Whether the job owning the address at the head of the AW queue in the next cycle will
+    // have retired by then
+    input  seq_t aw_seq_next_i,
+    output logic aw_early_next_o,
 
     // Job starts in order, a dropped job without a response
     input logic start_i,
@@ -57,7 +58,7 @@ module bsp_cpl_retire
   resp_entry_t resp_q[RespDepth];
   seq_t head_q, tail_q;
   logic [CountW-1:0] count_q;
-  logic [RespDepth-1:0] valid_q, ended_q, flushed_q, issued_q, early_q, head_mask;
+  logic [RespDepth-1:0] valid_q, ended_q, flushed_q, issued_q, early_q, early_d, head_mask;
   logic [RespDepth-1:0] candidate, candidate_q, fire_set;
   logic early_fire, head_silent;
   seq_t early_seq;
@@ -102,7 +103,7 @@ module bsp_cpl_retire
       if (ended_valid_i) ended_q[ended_seq_i] <= 1'b1;
       if (flushed_valid_i) flushed_q[flushed_seq_i] <= 1'b1;
       if (issued_valid_i) issued_q[issued_seq_i] <= 1'b1;
-      if (early_fire) early_q[early_seq] <= 1'b1;
+      early_q <= early_d;
       if (resp_pop) begin
         head_q <= next_seq(head_q);
         valid_q[head_q] <= 1'b0;
@@ -113,7 +114,6 @@ module bsp_cpl_retire
         ended_q[tail_q] <= 1'b0;
         flushed_q[tail_q] <= 1'b0;
         issued_q[tail_q] <= 1'b0;
-        early_q[tail_q] <= 1'b0;
       end
       count_q <= count_q + CountW'(resp_push_i) - CountW'(resp_pop);
     end
@@ -155,7 +155,15 @@ module bsp_cpl_retire
   assign early_slot = resp_q[early_seq].slot;
   assign early_func = resp_q[early_seq].func;
   assign early_status = resp_q[early_seq].status;
-  assign aw_early_o = early_q[aw_seq_i];
+
+  // Form the early marks of the next cycle, for the AW queue to look up ahead
+  always_comb begin
+    early_d = early_q;
+    if (early_fire) early_d[early_seq] = 1'b1;
+    if (resp_push_i) early_d[tail_q] = 1'b0;
+  end
+
+  assign aw_early_next_o = early_d[aw_seq_next_i];
 
   // Record job starts in job order
   bsp_fifo #(
@@ -268,6 +276,15 @@ module bsp_cpl_retire
   assign unused_inputs = ^{axi_bid_i, axi_bresp_i[0]};
 
 `ifndef SYNTHESIS
+  seq_t aw_seq_ahead_q;
+  logic aw_early_ahead_q;
+
+  always_ff @(posedge clk_i) begin
+    aw_seq_ahead_q   <= aw_seq_next_i;
+    aw_early_ahead_q <= aw_early_next_o;
+  end
+
+  `BSP_ASSERT(AwEarlyAhead, aw_early_ahead_q == early_q[aw_seq_ahead_q])
   `BSP_ASSERT(RespNoOverflow, resp_push_i |-> resp_ready)
   `BSP_ASSERT(EndedInQueue, ended_valid_i |-> valid_q[ended_seq_i])
   `BSP_ASSERT(FlushedInQueue, flushed_valid_i |-> valid_q[flushed_seq_i])

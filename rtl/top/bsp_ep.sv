@@ -409,6 +409,7 @@ module bsp_ep
     .reg_ack_o        (reg_ack[RU_CPL]),
     .reg_rsp_o        (reg_rsp[RU_CPL]),
     .func_teardown_i  (func_teardown),
+    .func_teardown_start_i(func_teardown_start),
     .aperture_i       (aperture),
     .epoch_i          (epoch),
     .rc_valid_i,

@@ -61,7 +61,7 @@ module tb_cpl;
   reg_req_t reg_req_i;
   logic reg_ack_o;
   reg_rsp_t reg_rsp_o;
-  func_mask_t func_teardown_i;
+  func_mask_t func_teardown_i, func_teardown_start_i, teardown_req;
   aperture_t [NumFunc-1:0] aperture_i;
   func_mask_t epoch_i;
   logic rc_valid_i, rc_ready_o, rc_sop_i, rc_eop_i;
@@ -104,6 +104,10 @@ module tb_cpl;
   bsp_cpl dut (.*);
 
   always #(ClkPeriod / 2) clk_i = ~clk_i;
+
+  // Register teardown requests as bsp_func does, with the start shown in the cycle before
+  always @(posedge clk_i) func_teardown_i <= teardown_req;
+  assign func_teardown_start_i = teardown_req & ~func_teardown_i;
 
   // Results
   int passed = 0;
@@ -820,7 +824,7 @@ module tb_cpl;
     reg_req_i = '0;
     rd_issue_valid_i = 1'b0;
     rd_issue_i = '0;
-    func_teardown_i = '0;
+    teardown_req = '0;
     epoch_i = '0;
     for (int f = 0; f < NumFunc; f++) begin
       aperture_i[f] = '{
@@ -1279,11 +1283,11 @@ module tb_cpl;
 
     // Teardown discards arriving data
     $display("Test: teardown");
-    func_teardown_i[fn(8)] = 1'b1;
+    teardown_req[fn(8)] = 1'b1;
     for (int i = 0; i < 6; i++) random_data_read(fn(8), SEND_NORMAL, ST_GATE_DROP);
     for (int i = 0; i < 6; i++) random_data_read(fn(9), SEND_NORMAL, ST_OK);
     wait_idle(20000);
-    func_teardown_i[fn(8)] = 1'b0;
+    teardown_req[fn(8)] = 1'b0;
     check("cpl_teardown", func_busy_o == '0);
 
     // Teardown while data waits in the buffer behind a stalled AXI port
@@ -1298,13 +1302,13 @@ module tb_cpl;
       wait_sent();
       repeat (50) @(posedge clk_i);
       #0.1;
-      func_teardown_i[fn(15)] = 1'b1;
+      teardown_req[fn(15)] = 1'b1;
       repeat (20) @(posedge clk_i);
       if (!func_busy_o[fn(15)]) error("function idle with writes waiting");
       aw_ready_pct = 100;
       w_ready_pct  = 100;
       wait_idle(20000);
-      func_teardown_i[fn(15)] = 1'b0;
+      teardown_req[fn(15)] = 1'b0;
       $display("  %0d of 12 reads dropped", teardown_drops);
       if (teardown_drops < 8) error("too few reads dropped");
       slot_either.delete();
@@ -1611,7 +1615,7 @@ module tb_cpl;
       if (other_len == 64 && !(dut.u_drain.u_move.b_valid_q && dut.u_drain.u_move.b_q.job_last))
         error("drain not holding a job's last item");
       #0.1;
-      func_teardown_i[victim] = 1'b1;
+      teardown_req[victim] = 1'b1;
       cycles = 0;
       while (func_busy_o[victim] && cycles < 2000) begin
         @(posedge clk_i);
@@ -1626,7 +1630,7 @@ module tb_cpl;
       w_ready_pct  = 40;
       b_delay_max  = 3;
       wait_idle(100000);
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       $display("  %0d of %0d reads dropped", teardown_drops - drops_before, victim_reads);
       if (teardown_drops - drops_before != victim_reads) error("a read of the function landed");
       slot_either.delete();
@@ -1663,11 +1667,11 @@ module tb_cpl;
         begin
           repeat (600) @(posedge clk_i);
           #0.1;
-          func_teardown_i[victim] = 1'b1;
+          teardown_req[victim] = 1'b1;
         end
       join
       wait_idle(200000);
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       $display("  %0d reads of the function dropped", teardown_drops - drops_before);
       slot_either.delete();
       aw_ready_pct = 100;
@@ -1716,15 +1720,20 @@ module tb_cpl;
       while (!(axi_awvalid_o && aw_func(axi_awaddr_o) == victim)) @(posedge clk_i);
       #0.1;
       aw_grants = 1;
-      do @(posedge clk_i); while (!(axi_awvalid_o && axi_awready_i));
+
+      // Start the teardown in the cycle the first burst is taken
       #0.1;
-      func_teardown_i[victim] = 1'b1;
+      while (!(axi_awvalid_o && axi_awready_i)) begin
+        @(posedge clk_i);
+        #0.2;
+      end
+      teardown_req[victim] = 1'b1;
       presented = aw_presented[victim];
       repeat (20) @(posedge clk_i);
       #0.1;
       aw_grants = -1;
       wait_idle(5000);
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       if (aw_presented[victim] != presented) error("second burst sent during teardown");
       for (int j = 0; j < 64; j++) begin
         if (!written.exists(first_lo + j)) begin
@@ -1754,17 +1763,17 @@ module tb_cpl;
       data_read(victim, 64'h3400_1000, 512, dev_next, SEND_NORMAL, ST_GATE_DROP);
       dev_next += 1024;
       wait_sent();
-      if (dut.u_drain.u_move.u_aw.count_o != 2 || !dut.u_drain.u_move.aw_drop_valid)
+      if (dut.u_drain.u_move.aw_count_q != 2 || !dut.u_drain.u_move.aw_started)
         error("job of the function not started behind the other address");
       #0.1;
-      func_teardown_i[victim] = 1'b1;
+      teardown_req[victim] = 1'b1;
       presented = aw_presented[victim];
       repeat (20) @(posedge clk_i);
       #0.1;
       aw_ready_pct = 100;
       w_ready_pct = 100;
       wait_idle(5000);
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       if (aw_presented[victim] != presented) error("address sent during teardown");
       if (lines_released[victim] != lines_issued[victim]) error("lines of the function held");
     end
@@ -1803,7 +1812,7 @@ module tb_cpl;
         error("job of the function not waiting with its address taken");
       writes_before = w_beats;
       #0.1;
-      func_teardown_i[victim] = 1'b1;
+      teardown_req[victim] = 1'b1;
       cycles = 0;
       while (lines_released[victim] != lines_issued[victim] && cycles < 1000) begin
         @(posedge clk_i);
@@ -1822,7 +1831,7 @@ module tb_cpl;
       #0.1;
       w_ready_pct = 100;
       wait_idle(5000);
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       $display("  %0d beats without strobes", zero_beats - zero_before);
       if (zero_beats == zero_before) error("no beat without strobes for the flushed lines");
       slot_either.delete();
@@ -1855,11 +1864,11 @@ module tb_cpl;
       repeat (20) @(posedge clk_i);
       held = lines_issued[victim] - lines_released[victim];
       $display("  %0d lines of the function held", held);
-      if (held == 0 || !dut.u_drain.u_move.aw_drop_valid)
+      if (held == 0 || !dut.u_drain.u_move.aw_started)
         error("job of the function not started behind the other address");
       writes_before = w_beats;
       #0.1;
-      func_teardown_i[victim] = 1'b1;
+      teardown_req[victim] = 1'b1;
       cycles = 0;
       while (func_busy_o[victim] && cycles < 1000) begin
         @(posedge clk_i);
@@ -1873,7 +1882,7 @@ module tb_cpl;
 
       // End the teardown first, so only the retired job keeps its address back
       #0.1;
-      func_teardown_i[victim] = 1'b0;
+      teardown_req[victim] = 1'b0;
       repeat (5) @(posedge clk_i);
       #0.1;
       aw_ready_pct = 100;

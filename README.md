@@ -95,10 +95,11 @@ misses its target is also in the known-issues list below.
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
 configuration and constraints with `make synth SYN_UNITS=<unit>`, bsp_msix (90,871 cells) has +116 ps, bsp_wr
-(76,374) +536 ps, bsp_cpl_move (33,503) +214 ps, bsp_queue_track (45,495) +396 ps, bsp_queue_flags (93,789) +656 ps,
-bsp_sched_quota (39,984) +359 ps, bsp_xlat (204,226) +74 ps, bsp_func (85,924) +162 ps and bsp_regs (12,701) +594 ps
-of setup slack at the slow corner before placement. The bsp_msix, bsp_wr and bsp_cpl_move figures come from this
-tree. The others come from earlier trees, and bsp_xlat has changed since. The details are in `doc/synthesis.rst`.
+(76,374) +536 ps, bsp_cpl_move (33,943) +231 ps, bsp_cpl_drain (101,305) +224 ps, bsp_queue_track (45,495) +396 ps,
+bsp_queue_flags (93,789) +656 ps, bsp_sched_quota (39,984) +359 ps, bsp_xlat (204,226) +74 ps, bsp_func (85,924)
++162 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_msix, bsp_wr,
+bsp_cpl_move and bsp_cpl_drain figures come from this tree. The others come from earlier trees, and bsp_xlat has
+changed since. The details are in `doc/synthesis.rst`.
 
 ## Verification
 
@@ -194,9 +195,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_xlat has not been synthesized since its
   last changes.
-- `m_axi_awvalid_o` depends on a lookup of the function's teardown bit in bsp_cpl_move, so at the top level a
-  path runs from the teardown flops of bsp_func through that lookup to the port. It has not been timed there. In
-  `make synth SYN_UNITS=cpl_move`, with 600 ps port budgets on both sides, it has +420 ps.
 - `make pnr` has not passed. Its only run, of bsp_regs at the reduced size on a loaded machine, reached global routing
   with 15,710 cells and +343 ps of setup and +0.16 ps of hold slack over both corners, and was stopped
   after 52 minutes of detailed routing with 223 violations left in its second pass. The other seven units have not been
