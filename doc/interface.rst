@@ -1388,7 +1388,7 @@ Each event on an unmasked vector sends its own message. When a vector is unmaske
 
 A message is a 4-byte memory write of MSIX_DATA with all byte enables set. The block reads the entry when it forms the message, so a write to the entry that is applied before then is used. You should change an entry only while it is masked, as PCIe requires, and the outcome of changing an unmasked entry while a message forms is not specified. The message address is an IOVA of the function. It is translated through f's own translation with write permission, like any other write of f. If that lookup faults, no message is sent, FK_MSIX_XLAT is raised and the pending bit stays clear. A message also passes the RQ gate like every other request.
 
-Queue events come from records as described under Queue operation. The PF also gets an invalidation event on INV_VECTOR each time DONE advances, and a fault event on FAULT_VECTOR each time an entry goes into an empty fault log, when the matching enable is set.
+Queue events come from records as described under Queue operation. When the matching enable is set, the PF also gets an invalidation event on INV_VECTOR for every command that completes, and a fault event on FAULT_VECTOR each time an entry goes into an empty fault log. Exactly one invalidation event is raised per command, so two commands that complete in the same cycle raise two events and DONE advances by two. Up to 255 invalidation events and 255 fault events of the PF can wait for a message slot, and an event beyond that merges with those waiting.
 
 Translation invalidation
 ========================

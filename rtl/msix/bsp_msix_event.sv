@@ -52,7 +52,7 @@ module bsp_msix_event
   localparam int unsigned EventDepth = 8;
   localparam int unsigned EventPtrW = $clog2(EventDepth);
   localparam int unsigned EventCountW = EventPtrW + 1;
-  localparam int unsigned PfCountW = 4;
+  localparam int unsigned PfCountW = 8;
 
   typedef logic [MsixVecW-1:0] vector_t;
   typedef logic [MsixVectors-1:0] vec_mask_t;
@@ -246,8 +246,8 @@ module bsp_msix_event
     end
   end
 
-  // Count PF events waiting for a slot. The counts saturate at 15, and PF events beyond that
-  // merge into one message.
+  // Count PF events waiting for a slot. The counts saturate at 255, and PF events beyond that
+  // merge with those waiting.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inv_count_q   <= '0;

@@ -78,6 +78,7 @@ module bsp_xlat_inv
   func_mask_t pf_ended_q;
   logic all_ended_q;
   logic [7:0] done_count_q;
+  logic [7:0] sent_count_q;
   logic event_q;
 
   func_mask_t requests, head_func, ending, flip;
@@ -266,13 +267,17 @@ module bsp_xlat_inv
     for (int unsigned f = 0; f < NumFunc; f++) pf_ended_count += PopW'(pf_ended_q[f]);
   end
 
+  // Raise one event for each completed command. Several commands can complete in one cycle, so
+  // the events still owed are the distance from DONE to a count of those sent, one a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_count_q <= '0;
+      sent_count_q <= '0;
       event_q <= 1'b0;
     end else begin
       done_count_q <= done_count_q + 8'(pf_ended_count) + 8'(all_ended_q);
-      event_q <= pf_ended_q != '0 || all_ended_q;
+      event_q <= done_count_q != sent_count_q;
+      if (done_count_q != sent_count_q) sent_count_q <= sent_count_q + 1'b1;
     end
   end
 
@@ -291,6 +296,7 @@ module bsp_xlat_inv
   `BSP_ASSERT(InvDoneOnlyMembers, (done_q & draining_q) == '0)
   `BSP_ASSERT_STABLE(InvSweepHeld, sweep_valid_o, sweep_ready_i, sweep_set_o)
   `BSP_ASSERT(InvPopWhenValid, cmd_pop_o |-> cmd_valid_i)
+  `BSP_ASSERT(InvEventsOwedBound, 8'(done_count_q - sent_count_q) < 8'd128)
 `endif
 
 endmodule

@@ -1236,15 +1236,25 @@ module tb_xlat;
   task automatic test_traffic_invalidation();
     logic [63:0] word;
     logic [ 7:0] count;
-    int commands, requests, done_seen, retries_before;
-    bit stop;
+    int commands, requests, done_seen, retries_before, events;
+    bit stop, counting;
     reg_read(MgInvCmd, word);
     count = status_count(word);
     commands = 0;
     requests = 0;
     done_seen = 0;
+    events = 0;
     retries_before = retries;
     stop = 1'b0;
+
+    // Count completion events until every command is done
+    counting = 1'b1;
+    fork
+      while (counting) begin
+        @(negedge clk);
+        if (inv_event) events++;
+      end
+    join_none
     fork
       begin
         random_traffic(2500);
@@ -1291,12 +1301,15 @@ module tb_xlat;
       end
     join
     wait_count(count + 8'(commands));
+    repeat (8) @(negedge clk);
+    counting = 1'b0;
     if (inv_req[2]) begin
       fail("teardown request not answered");
       inv_req[2] = 1'b0;
     end
     if (done_seen != requests) fail($sformatf("%0d teardowns, %0d done", requests, done_seen));
-    $display("  %0d commands, %0d teardowns, %0d retries", commands, requests,
+    if (events != commands) fail($sformatf("%0d completion events for %0d commands", events, commands));
+    $display("  %0d commands, %0d teardowns, %0d events, %0d retries", commands, requests, events,
              retries - retries_before);
   endtask
 
