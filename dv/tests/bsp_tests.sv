@@ -1409,5 +1409,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_isolation.sv"
 `include "dv/tests/bsp_tests_fetch.sv"
 `include "dv/tests/bsp_tests_tenants.sv"
+`include "dv/tests/bsp_tests_vfrm.sv"
 
 endmodule

@@ -329,12 +329,14 @@ module bsp_func
   end
 
   // Update the status, a scrub wins
+  // A VF outside the enabled set keeps its status at zero, so a fault still on its way when the
+  // VF was scrubbed cannot set a bit that it would keep when it joins again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int f = 0; f < NumFunc; f++) status_q[f] <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
-        if (func_scrub_o[f]) status_q[f] <= '0;
+        if (func_scrub_o[f] || !enabled[f]) status_q[f] <= '0;
         else status_q[f] <= (status_q[f] & ~status_clear[f]) | status_set[f];
       end
     end

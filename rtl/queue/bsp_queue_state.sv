@@ -104,7 +104,7 @@ module bsp_queue_state
   logic [2:0] reg_word;
 
   // Bus mastering in register order
-  func_mask_t bme_last_q, bme_hold, bme_hold_q, bme_release, bme_ordered;
+  func_mask_t bme_last_q, bme_kept, bme_hold, bme_hold_q, bme_release, bme_ordered;
 
   // Doorbell
   logic bell_apply, bell_fault;
@@ -440,16 +440,20 @@ module bsp_queue_state
   // Hold a bus-master clear back from the flags while register writes taken before it are still
   // on their way, so a queue enabled or restarted by them is halted as if they came first. The
   // flags see a low cycle on release even if bus mastering has come back by then.
-  assign bme_hold = ((bme_last_q & ~func_bme_i) | bme_hold_q) & regs_busy_i;
+  assign bme_hold = ((bme_last_q & ~bme_kept) | bme_hold_q) & regs_busy_i;
   assign bme_release = bme_hold_q & ~regs_busy_i;
-  assign bme_ordered = (func_bme_i | bme_hold) & ~bme_release;
+  assign bme_ordered = (bme_kept | bme_hold) & ~bme_release;
+
+  // Count a VF outside the enabled set as keeping bus mastering. Leaving the set scrubs the
+  // function, so it must not halt the queues and log a halt fault for each as a clear would.
+  assign bme_kept = func_bme_i | ~func_enabled_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bme_last_q <= '0;
       bme_hold_q <= '0;
     end else begin
-      bme_last_q <= func_bme_i;
+      bme_last_q <= bme_kept;
       bme_hold_q <= bme_hold;
     end
   end

@@ -144,7 +144,7 @@ cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
-| 101 to 200 | this tree | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, open), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, open) |
+| 101 to 200 | this tree | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, because a removal was taken for a bus-master clear and its halt faults outlived the scrub, fixed in bsp_queue_state and bsp_func, passes now), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, open) |
 | 101 to 120, 138, 140, 152, 158 | previous tree | 24 | none |
 | 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
 | 121 to 137 | start of the last round of fixes | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, fixed in bsp_sched_ctx), 136 (AXI read after teardown began, fixed in bsp_wr) |
@@ -195,11 +195,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
-- When NumVFs removes VFs and a later change restores them, a restored VF can come back with FK_QUEUE_HALT still set
-  in FN_FAULT, although a VF that joins must start from reset values. In seed 143 of `make random`, NumVFs went from
-  58 to 29 and back, and at the end f58 read 0x2000 while f30 to f57 read zero. The removal also logged
-  FK_QUEUE_HALT at ring position 0 for the removed VFs, one for each of their queues, until the log was full. The
-  specification names that halt only for a bus-master clear, so it does not say whether a removal should raise it.
 - INV_VECTOR can get one message fewer than the number of PF invalidation commands completed. In seed 151 of
   `make random`, 21 commands were written and DONE reached 21, but 20 messages arrived. The two commands written
   just after cycle 191,509 (scope all, then a range of f17) got a single message at cycle 193,705. Vector 15 and the
