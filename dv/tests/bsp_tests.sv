@@ -1410,5 +1410,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_fetch.sv"
 `include "dv/tests/bsp_tests_tenants.sv"
 `include "dv/tests/bsp_tests_invev.sv"
+`include "dv/tests/bsp_tests_vfrm.sv"
 
 endmodule
