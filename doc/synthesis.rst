@@ -463,7 +463,7 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 9:54 min
      - ``halt_fault_i`` (port) to ``bme_emit_o`` (port)
 
-The bsp_msix, bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from this tree, and the others from earlier trees. bsp_xlat has changed since its run.
+The bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from this tree. The bsp_msix row comes from the tree before its PF event counts were widened from 4 to 8 bits, and the others from earlier trees. bsp_xlat and bsp_func have changed since their runs.
 
 In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
 
@@ -473,7 +473,7 @@ In bsp_msix the worst path into a flop has +190 ps. It starts at ``func_sb_i`` (
 
 In bsp_cpl_move the worst path into a flop has +851 ps, from ``func_teardown_i`` (port) to the drop marks of the job queue. The new port ``aw_seq_next_o`` is reached from ``axi_awready_i`` (port) with +473 ps. In the bsp_cpl_drain run, which contains bsp_cpl_move and bsp_cpl_retire, that path goes on through the early-retire marks into ``aw_early_q`` with +773 ps. The worst path into ``aw_early_q`` has +676 ps, from ``func_teardown_i`` through the response queue push, and the worst path into the AWVALID flop has +576 ps.
 
-The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run. For bsp_msix, bsp_wr and bsp_cpl_move, both figures come from ``make synth SYN_UNITS=<unit>`` on this tree and on the tree just before the change.
+The following paths were pipelined or shortened in the RTL after a unit run showed them. The before figure is the worst slack of the path in the first run. For bsp_msix, bsp_wr and bsp_cpl_move, both figures come from ``make synth SYN_UNITS=<unit>`` on the tree with the change and on the tree just before it.
 
 .. list-table::
    :header-rows: 1

@@ -97,8 +97,9 @@ Synthesis (`make synth`) has not produced a full-size netlist. The second attemp
 configuration and constraints with `make synth SYN_UNITS=<unit>`, bsp_msix (90,871 cells) has +116 ps, bsp_wr
 (76,374) +536 ps, bsp_cpl_move (33,943) +231 ps, bsp_cpl_drain (101,305) +224 ps, bsp_queue_track (45,495) +396 ps,
 bsp_queue_flags (93,789) +656 ps, bsp_sched_quota (39,984) +359 ps, bsp_xlat (204,226) +74 ps, bsp_func (85,924)
-+162 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_msix, bsp_wr,
-bsp_cpl_move and bsp_cpl_drain figures come from this tree. The others come from earlier trees, and bsp_xlat has
++162 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_wr,
+bsp_cpl_move and bsp_cpl_drain figures come from this tree, and the bsp_msix figure from the tree before its PF
+event counts were widened from 4 to 8 bits. The others come from earlier trees, and bsp_xlat and bsp_func have
 changed since. The details are in `doc/synthesis.rst`.
 
 ## Verification
@@ -122,7 +123,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| Mixed random traffic, 100 more seeds | `make random` | no | 98 of 100 passed, seeds 143 and 151 failed, see below |
+| Mixed random traffic, 100 more seeds | `make random` | no | 98 of 100 passed on an earlier tree. The two failing seeds, 143 and 151, pass on this tree, and the others were not run on it |
 | Synthesis | `make synth` | no | see above |
 | Place and route by unit at the reduced size | `make pnr` | no | not passed, see the known issues |
 
@@ -137,14 +138,14 @@ the test's wall time, and the run keeps the times in the build folder for the ne
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
 backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`) on a testbench build of its own.
-On this tree `make random RANDOM_JOBS=2` ran all 100 seeds, in 8,512 s of test time (71 minutes two at a time)
-after a 9-minute build. 98 passed. Seeds 143 and 151 failed, both on faults of the design against the
-specification, and neither is fixed yet (see the known issues). Each run so far and each failure it found, with the
-cause, is listed here:
+The last run, `make random RANDOM_JOBS=2` on an earlier tree, ran all 100 seeds in 8,512 s of
+test time (71 minutes two at a time) after a 9-minute build. 98 passed, and seeds 143 and 151 failed on faults of
+the design. Both faults are fixed, and the two seeds pass on this tree, but the other 98 seeds have not been run on
+it. Each run so far and each failure it found, with the cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
-| 101 to 200 | this tree | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, because a removal was taken for a bus-master clear and its halt faults outlived the scrub, fixed in bsp_queue_state and bsp_func, passes now), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, because two commands completing together raised one event, fixed in bsp_xlat_inv and bsp_msix_event, passes now) |
+| 101 to 200 | earlier tree, before the read-failure notice, the AXI valid flops and the two fixes named here | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, because a removal was taken for a bus-master clear and its halt faults outlived the scrub, fixed in bsp_queue_state and bsp_func, passes now), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, because two commands completing together raised one event, fixed in bsp_xlat_inv and bsp_msix_event, passes now) |
 | 101 to 120, 138, 140, 152, 158 | previous tree | 24 | none |
 | 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
 | 121 to 137 | start of the last round of fixes | 9 | 121, 123, 126, 127, 128 (MSI-X wait, fixed in the test), 132 (bus-master clear of a queue waiting to restart, rule added to the specification, bsp_queue_flags and the model), 135 (FLR done 1,417 cycles after the request while the function's translation request waited for a lookup slot, fixed in bsp_sched_ctx), 136 (AXI read after teardown began, fixed in bsp_wr) |
@@ -182,7 +183,10 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   of the reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams.
 - When the walkers set the rate, they are shared by function in turn without the weights, so with weights 1 to 8 the
   worst share error is 602% for reads and 610% for writes against 5% (`test_fairness_translation_misses`). A waiting
-  function gets a walker before a second walk of any other function starts.
+  function gets a walker before a second walk of any other function starts. Handing the walkers out by weight credit
+  brought the error to 303% for reads and 259% for writes, because a weight-1 function is owed about half a walk per
+  window, but it lowered the H2D rate under misses to 84.5% and slowed the quiet copy below to 8,679 cycles, so it
+  is not in the design.
 - While 63 functions miss or fault on every page, a 256-byte copy on the 64th with its translations cached takes
   7,142 cycles against 3,000 (`test_quiet_function_noisy_walks`). The test's log shows reads of the function's own
   tables during its copies, so its leaves had been replaced by the other functions' fills, and each of its walks
@@ -191,6 +195,18 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
   queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
+- A function within its minimums can be held up by another function that waits for the shared pool. In
+  `test_quota_min_beside_stuck_reads`, f1's dropped reads hold its MIN of 8 lines and the whole 40-line pool until
+  they time out, and f2 and f3, whose 512-byte reads need 8 lines and 1 tag within their own MIN, issue no second
+  read for 29,247 cycles, until f1's first timeout. The deficit round of bsp_sched_drr keeps its pointer on the
+  waiting function and raises no new quanta while it waits, so a function that has spent its quantum gets no new
+  one. Giving new quanta to the functions within their minimums while the round waits mends this case, but it
+  gives weight-1 functions more than twice their share in `test_fairness_weights_with_minimums`, so it is not in the
+  design.
+- Queues of one function wait behind the function's own ring walks. In `test_queue_places_shared`, while q0 of f62
+  waits for a walk of its ring with table reads answered after 2,000 cycles, 256-byte copies on f62's three queues
+  with cached rings take 15,861 cycles to their records. Another function's cached copies beside the same walks
+  take 1,364 cycles, within the 3,000-cycle target. No target covers queues of the same function.
 - One of the eight walkers is kept for MSI-X lookups, so copies' table reads never delay a message for a walker.
   Messages still share the walkers among themselves, and no bound on message delivery is specified. After the last
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
