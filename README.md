@@ -64,28 +64,28 @@ misses its target is also in the known-issues list below.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 91.0% | `test_throughput_both_directions` |
-| D2H rate, same run | at least 90% | 94.4% | `test_throughput_both_directions` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.5% D2H | `test_throughput_weight_one` |
+| H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 90.9% | `test_throughput_both_directions` |
+| D2H rate, same run | at least 90% | 94.5% | `test_throughput_both_directions` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.3% D2H | `test_throughput_weight_one` |
 | Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.4% D2H | `test_throughput_4k_leaves` |
 | Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.2% D2H | `test_throughput_4k_leaves_stride` |
 | Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.8% H2D (misses), 91.8% D2H | `test_throughput_translation_misses` |
 | Same, each function's streams in gigabyte regions of their own | at least 90% each | 84.6% H2D, 84.3% D2H (misses) | `test_throughput_translation_misses_spread` |
-| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.5% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
-| Write share, same, D2H only | within 5% | 1.64% worst deviation | `test_fairness_writes` |
-| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.86% | `test_fairness_mixed` |
-| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.37%, writes 1.32% | `test_fairness_sliding_windows` |
-| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,433 and 1,346 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| Write share, same, D2H only | within 5% | 1.65% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.92% | `test_fairness_mixed` |
+| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.34%, writes 1.31% | `test_fairness_sliding_windows` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,442 and 1,382 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
 | Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 1,728 cycles | `test_small_copy_walks_elsewhere` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 18 cycles | `test_flr_behind_other_drain` |
 | FLR done after a PF FLR with all 64 functions holding descriptors | within 600 cycles | 265 cycles | `test_flr_pf_many_held` |
 | FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 268 cycles | `test_flr_all_vfs_held` |
-| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.6% (reads) and 100.0% (writes) | `test_flr_all_vfs_pf_traffic` |
-| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.1% | `test_flr_share` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 100.0% | `test_fault_storm_share` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.0% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.0% | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 99.7% | `test_fault_storm_share` |
 | m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
 | m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
 | FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 27 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
@@ -116,10 +116,10 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | --- | --- | --- | --- |
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
-| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 93 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 27 and 21 |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.4% of lines, 97.0% of branches and 7 of 9 cover points in the full run before `test_msix_fill_races_entry_write` and `test_fault_log_three_in_one_cycle` were listed. In a coverage build of this tree, these two tests reach the other two points, TableCoverForward and LogCoverManyAtOnce |
+| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 108 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 28 and 21 |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.5% of lines, 97.1% of branches, 9 of 9 cover points |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 25 minutes | all 10 tasks passed in 1,375 s (depths in formal/sby/README.rst) on a tree whose RTL differs from this one only in bsp_queue, which no proof reads |
+| SymbiYosys proofs, full set | `make formal` | no, about 25 minutes | all 10 tasks passed in 1,250 s (depths in formal/sby/README.rst) on a tree that differs from this one only in bsp_xlat_inv, bsp_msix_event, bsp_queue_state and bsp_func. The xlat_barrier and xlat_walk tasks read bsp_xlat_inv. Of them only xlat_barrier ran on this tree, in its CI form, and passed |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
@@ -130,8 +130,8 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches, the macro-tile testbench and the CI
-proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 19 minutes, within the
-requirements' half hour: the testbench build took 358 s and the top-level tests 391 s. Each PASS or FAIL line gives
+proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 20 minutes, within the
+requirements' half hour: the testbench build took 369 s and the top-level tests 427 s. Each PASS or FAIL line gives
 the test's wall time, and the run keeps the times in the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
@@ -222,4 +222,4 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   The release checks on the synthesized netlist (one top-level test, and a start from X in Icarus that must leave
   reset with every control output known) have no target yet.
 - A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
-  the link rate (36.8% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
+  the link rate (36.4% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
