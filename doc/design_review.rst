@@ -25,7 +25,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The minimum bypass applies only when the deficit covers the request, and an idle function's deficit rests at one maximum request.
      - ``test_fairness_weights_with_minimums``
-     - passes, reads and writes (``test_fairness_writes``, 2.01%)
+     - passes, reads and writes (``test_fairness_writes``, 1.65%)
    * - R3
      - A record translated before an invalidation waited for the RQ header channel. The barrier did not ask bsp_queue, completed, and the record then wrote a page the host had already reused. A translated fetch waiting for a tag failed the same way.
      - high
@@ -37,7 +37,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - 32 fetch tags with at most 4 per function, and 512 descriptor slots with 4 guaranteed and at most 64 per function.
      - ``test_throughput_both_directions``
-     - passes (92.4% and 94.3%)
+     - passes (90.9% and 94.5%)
    * - R5
      - All records went through one ordered path. A record whose ring lookup missed held every function's records and messages for a walk, and a tenant with an unmapped completion ring could hold them for good, pushing the small copy past 3,000 cycles.
      - high
@@ -79,7 +79,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - The pick chooses only among functions whose deficit covers their next request, and every deficit is raised at once when none can send.
      - ``test_throughput_weight_one``
-     - passes (91.0% H2D, 93.4% D2H)
+     - passes (90.9% H2D, 94.3% D2H)
    * - R12
      - Each doorbell of a storming VF read and wrote the single-port queue-state SRAM, starving every function's prefetch and retirement and backing up CQ.
      - high
@@ -91,7 +91,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - medium
      - None. The throughput target uses aligned 4 KiB blocks, and misaligned copies are documented with a ceiling of 8/9 of the rate.
      - ``test_throughput_misaligned``, reported against 88.9%
-     - passes (89.2%)
+     - passes (89.5%)
    * - R14
      - A tenant whose fetches the host never answers could hold most fetch tags for two timeout periods each and delay another function's small copy.
      - medium
@@ -127,7 +127,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Each table read fetches the aligned 64 bytes around the entry, and a leaf-level read fills the cache with the needed leaf and the three after it, so one walk serves 16 KiB of a sequential copy. A leaf waiting for its first use is replaced only after every used leaf of its set. At the specified 1,024 entries the walkers still limit the rate.
      - ``test_throughput_translation_misses``
-     - fails (50.3% H2D, 47.0% D2H), known issue
+     - fails (89.8% H2D, 91.8% D2H), known issue
    * - S5
      - Scrubbing the state of several VFs that finish FLR together, one RAM entry at a time, took longer than 600 cycles.
      - high
@@ -157,7 +157,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - medium
      - A test that checks each FLR done, the PF's queues and the PF's share during the teardown.
      - ``test_flr_all_vfs_pf_traffic``
-     - passes (every FLR done within 146 cycles, PF at 97.6% of its read and 99.9% of its write share)
+     - passes (every FLR done within 146 cycles, PF at 98.0% of its read and 99.9% of its write share)
    * - T5
      - Translation faults of the queue client carried queue 0, because bsp_xlat did not know the queue. A refused queue-register write also logged queue 0, and a bad ring size at enable halted the queue without FK_QUEUE_HALT.
      - medium
@@ -271,7 +271,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Walkers go to waiting functions in turn, and lookup places are owed to each function's data reads, data writes, fetches and records separately. A leaf used more than once, such as a ring page, is kept over leaves used once.
      - xlat unit ``streams`` and ``reused_kept``, ``test_throughput_translation_misses_spread``, ``test_quiet_function_noisy_walks``
-     - the bound holds (assertion LookupTurnBound). The spread test reaches 87.3% H2D against 90% and is a known issue
+     - the bound holds (assertion LookupTurnBound). The spread test reaches 84.6% H2D and 84.3% D2H against 90% and is a known issue
    * - U17
      - A D2H request split at a device 4 KiB boundary took its first burst's read data only after its second AR, so a subordinate that holds ARREADY while it returns data stopped the D2H path.
      - high
