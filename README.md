@@ -119,11 +119,11 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 108 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 28 and 21 |
 | Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.5% of lines, 97.1% of branches, 9 of 9 cover points |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 25 minutes | all 10 tasks passed in 1,250 s (depths in formal/sby/README.rst) on a tree that differs from this one only in bsp_xlat_inv, bsp_msix_event, bsp_queue_state and bsp_func. The xlat_barrier and xlat_walk tasks read bsp_xlat_inv. Of them only xlat_barrier ran on this tree, in its CI form, and passed |
+| SymbiYosys proofs, full set | `make formal` | no, about 16 to 25 minutes | all 10 tasks passed in 936 s (depths in formal/sby/README.rst) |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| Mixed random traffic, 100 more seeds | `make random` | no | 98 of 100 passed on an earlier tree. The two failing seeds, 143 and 151, pass on this tree, and the others were not run on it |
+| Mixed random traffic, 100 more seeds | `make random` | no | all 100 passed |
 | Synthesis | `make synth` | no | see above |
 | Place and route by unit at the reduced size | `make pnr` | no | not passed, see the known issues |
 
@@ -138,13 +138,12 @@ the test's wall time, and the run keeps the times in the build folder for the ne
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
 backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`) on a testbench build of its own.
-The last run, `make random RANDOM_JOBS=2` on an earlier tree, ran all 100 seeds in 8,512 s of
-test time (71 minutes two at a time) after a 9-minute build. 98 passed, and seeds 143 and 151 failed on faults of
-the design. Both faults are fixed, and the two seeds pass on this tree, but the other 98 seeds have not been run on
-it. Each run so far and each failure it found, with the cause, is listed here:
+On the RTL of this tree, `make random RANDOM_JOBS=5` ran all 100 seeds in 7,720 s of test time, and all 100
+passed. Each run so far and each failure it found, with the cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
+| 101 to 200 | this tree | 100 | none |
 | 101 to 200 | earlier tree, before the read-failure notice, the AXI valid flops and the two fixes named here | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, because a removal was taken for a bus-master clear and its halt faults outlived the scrub, fixed in bsp_queue_state and bsp_func, passes now), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, because two commands completing together raised one event, fixed in bsp_xlat_inv and bsp_msix_event, passes now) |
 | 101 to 120, 138, 140, 152, 158 | previous tree | 24 | none |
 | 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
