@@ -1539,14 +1539,30 @@ package bsp_ref_pkg;
         if (!fault_exp[i].required || fault_exp[i].repeatable) open_count[key] = 1;
       end
 
-      // Match every observed fault
+      // Match every observed fault, to a required expectation still short of its count first, then
+      // to an optional one, from the exact address to any address to any queue
       foreach (observed[i]) begin
         ref_fault_t fault = observed[i];
-        string key = fault_key(fault.func, fault.qnum, fault.kind, longint'(fault.addr));
-        string any_addr = fault_key(observed[i].func, observed[i].qnum, observed[i].kind, -1);
-        string any_queue = fault_key(observed[i].func, NoQueue, observed[i].kind, -1);
-        if (!min_count.exists(key)) key = any_addr;
-        if (!min_count.exists(key) && min_count.exists(any_queue)) key = any_queue;
+        string keys[3];
+        string key;
+        bit found = 0;
+        keys[0] = fault_key(fault.func, fault.qnum, fault.kind, longint'(fault.addr));
+        keys[1] = fault_key(fault.func, fault.qnum, fault.kind, -1);
+        keys[2] = fault_key(fault.func, NoQueue, fault.kind, -1);
+        key = keys[0];
+        foreach (keys[k]) begin
+          int got = seen.exists(keys[k]) ? seen[keys[k]] : 0;
+          if (!found && min_count.exists(keys[k]) && got < min_count[keys[k]]) begin
+            key = keys[k];
+            found = 1;
+          end
+        end
+        foreach (keys[k]) begin
+          if (!found && min_count.exists(keys[k]) && open_count[keys[k]]) begin
+            key = keys[k];
+            found = 1;
+          end
+        end
         if (!seen.exists(key)) seen[key] = 0;
         seen[key]++;
         if (min_count.exists(key) && (open_count[key] || seen[key] <= min_count[key])) continue;
