@@ -75,6 +75,7 @@ module bsp_msix_msg
   localparam int unsigned BeatFillW = $clog2(BeatDepth + 1);
 
   typedef logic [MsixVecW-1:0] vector_t;
+  typedef logic [HostAddrW-1:PageShift] page_t;
 
   typedef enum logic [3:0] {
     MS_FREE,
@@ -92,7 +93,8 @@ module bsp_msix_msg
     msg_state_e  state;
     func_t       func;
     vector_t     vector;
-    host_addr_t  addr;
+    host_addr_t  iova;
+    page_t       pa_page;
     logic [31:0] data;
     func_t       xfunc;
     logic        perm_ok;
@@ -222,7 +224,7 @@ module bsp_msix_msg
   func_t                   rsp_func;
   host_addr_t              rsp_iova;
   logic                    rsp_cancel;
-  host_addr_t              rsp_addr;
+  page_t                   rsp_page;
   logic                    rsp_retry;
   logic                    rsp_fault;
   logic                    unused_rsp_bits;
@@ -253,24 +255,24 @@ module bsp_msix_msg
   assign xlat_req_valid_o = xlat_valid_q;
   assign xlat_req_o.func = msg_q[xlat_slot_q].func;
   assign xlat_req_o.qnum = '0;
-  assign xlat_req_o.iova = msg_q[xlat_slot_q].addr;
+  assign xlat_req_o.iova = msg_q[xlat_slot_q].iova;
   assign xlat_req_o.write = 1'b1;
   assign xlat_req_o.id = XlatIdW'(xlat_slot_q);
 
   assign rsp_slot = MsgW'(xlat_rsp_i.id);
   assign rsp_func = msg_q[rsp_slot].func;
-  assign rsp_iova = msg_q[rsp_slot].addr;
+  assign rsp_iova = msg_q[rsp_slot].iova;
   assign rsp_cancel = msg_q[rsp_slot].cancel;
   assign unused_rsp_bits = ^{xlat_rsp_i.id[XlatIdW-1:MsgW], xlat_rsp_i.leaf.va_page,
                              xlat_rsp_i.leaf.read};
 
-  // Place the message address in the translated leaf
+  // Place the message page in the translated leaf
   always_comb begin
     unique case (xlat_rsp_i.leaf.size)
-      LEAF_4K: rsp_addr = {xlat_rsp_i.leaf.pa_page, rsp_iova[11:0]};
-      LEAF_2M: rsp_addr = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:21], rsp_iova[20:0]};
-      LEAF_1G: rsp_addr = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:30], rsp_iova[29:0]};
-      default: rsp_addr = rsp_iova;
+      LEAF_4K: rsp_page = xlat_rsp_i.leaf.pa_page;
+      LEAF_2M: rsp_page = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:21], rsp_iova[20:PageShift]};
+      LEAF_1G: rsp_page = {xlat_rsp_i.leaf.pa_page[HostAddrW-1:30], rsp_iova[29:PageShift]};
+      default: rsp_page = rsp_iova[HostAddrW-1:PageShift];
     endcase
     rsp_fault = xlat_rsp_valid_i && !xlat_rsp_i.retry && (xlat_rsp_i.fault != XF_NONE);
     rsp_retry = xlat_rsp_valid_i && !rsp_fault
@@ -294,6 +296,7 @@ module bsp_msix_msg
   beat_t                   beat_in;
   beat_t                   beat_out;
   logic    [BeatFillW-1:0] beat_count;
+  host_addr_t              send_addr;
 
   // Check translated messages against the current state
   always_comb begin
@@ -315,6 +318,9 @@ module bsp_msix_msg
     end
   end
 
+  // Join the translated page to the page offset, which translation keeps
+  assign send_addr = {msg_q[send_index].pa_page, msg_q[send_index].iova[PageShift-1:0]};
+
   assign hdr_take = hdr_valid_q && msi_hdr_ready_i;
   assign hdr_load = (|send_ready) && (!hdr_valid_q || hdr_take)
                     && (beat_count <= BeatFillW'(BeatDepth - 2));
@@ -327,7 +333,7 @@ module bsp_msix_msg
     end else if (hdr_load) begin
       hdr_valid_q <= 1'b1;
       hdr_slot_q <= send_index;
-      hdr_q.hdr <= mem_hdr(msg_q[send_index].addr, 13'd4, 1'b1, 8'd0);
+      hdr_q.hdr <= mem_hdr(send_addr, 13'd4, 1'b1, 8'd0);
       hdr_q.func <= msg_q[send_index].func;
       hdr_q.translated <= 1'b1;
       hdr_q.xfunc <= msg_q[send_index].xfunc;
@@ -342,10 +348,10 @@ module bsp_msix_msg
   assign msi_hdr_valid_o = hdr_valid_q;
   assign msi_hdr_o = hdr_q;
 
-  // Queue the payload of each message that passed the gate
+  // Queue the payload of each message that passed the gate, in the lane of its page offset
   assign beat_push = hdr_take && !msi_drop_i;
   assign beat_in.data = msg_q[hdr_slot_q].data;
-  assign beat_in.lane = msg_q[hdr_slot_q].addr[5:2];
+  assign beat_in.lane = msg_q[hdr_slot_q].iova[5:2];
 
   bsp_fifo #(
       .Width($bits(beat_t)),
@@ -395,7 +401,7 @@ module bsp_msix_msg
           MS_READ: begin
             if (slot_teardown[m]) msg_q[m].cancel <= 1'b1;
             msg_q[m].state <= MS_XLAT;
-            msg_q[m].addr  <= fill_addr_i;
+            msg_q[m].iova  <= fill_addr_i;
             msg_q[m].data  <= fill_data_i;
           end
           MS_XLAT: begin
@@ -415,7 +421,7 @@ module bsp_msix_msg
                 msg_q[m].state <= MS_XLAT;
               end else begin
                 msg_q[m].state <= MS_READY;
-                msg_q[m].addr <= rsp_addr;
+                msg_q[m].pa_page <= rsp_page;
                 msg_q[m].xfunc <= xlat_rsp_i.leaf.func;
                 msg_q[m].perm_ok <= xlat_rsp_i.leaf.write;
                 msg_q[m].epoch <= xlat_rsp_i.leaf.epoch;
@@ -509,6 +515,26 @@ module bsp_msix_msg
 `ifndef SYNTHESIS
   logic [NumFunc-1:0][MsgCountW-1:0] func_count;
   logic over_cap;
+  host_addr_t entry_iova[NumMsg];
+  logic [NumMsg-1:0] entry_iova_kept;
+
+  // Record the entry address of each message
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NumMsg; m++) entry_iova[m] <= '0;
+    end else begin
+      for (int m = 0; m < NumMsg; m++) begin
+        if (msg_q[m].state == MS_READ) entry_iova[m] <= fill_addr_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMsg; m++) begin
+      entry_iova_kept[m] = (msg_q[m].state inside {MS_FREE, MS_FILL, MS_FOUT, MS_READ})
+                           || msg_q[m].iova == entry_iova[m];
+    end
+  end
 
   always_comb begin
     func_count = '0;
@@ -529,6 +555,9 @@ module bsp_msix_msg
   `BSP_ASSERT_STABLE(MsixDataStable, msi_data_valid_o, msi_data_ready_i, msi_data_o)
   `BSP_ASSERT(MsixDropWithReady, msi_drop_i |-> msi_hdr_valid_o && msi_hdr_ready_i)
   `BSP_ASSERT(MsixBeatRoom, beat_push |-> beat_in_ready)
+  `BSP_ASSERT(MsixIovaKept, &entry_iova_kept)
+  `BSP_ASSERT(MsixXlatEntryIova, xlat_req_valid_o |-> xlat_req_o.iova == entry_iova[xlat_slot_q])
+  `BSP_ASSERT(MsixFaultEntryIova, rsp_fault |-> rsp_iova == entry_iova[rsp_slot])
   `BSP_ASSERT(MsixRspExpected, xlat_rsp_valid_i |-> msg_q[rsp_slot].state == MS_XWAIT)
   `BSP_ASSERT(MsixFillOffered, fill_valid_q |-> msg_q[fill_slot_q].state == MS_FOUT)
   `BSP_ASSERT(MsixOneAlloc, !(event_direct_i && scan_alloc_i))
