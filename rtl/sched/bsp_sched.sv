@@ -164,7 +164,7 @@ module bsp_sched
   logic rd_pick_valid, wr_pick_valid;
   func_t rd_pick_func, wr_pick_func;
   func_mask_t rd_pick_onehot;
-  func_mask_t min_ok, own_block, res_ok;
+  func_mask_t min_ok, own_block, res_ok, stuck;
   logic charge_valid, charge_ready;
   func_t charge_func;
   logic [ChargeW-1:0] charge_bytes;
@@ -363,7 +363,8 @@ module bsp_sched
       .release_i       ({internal_release, release_i}),
       .min_ok_o        (min_ok),
       .own_block_o     (own_block),
-      .res_ok_o        (res_ok)
+      .res_ok_o        (res_ok),
+      .stuck_o         (stuck)
   );
 
   bsp_sched_drr #(
@@ -381,6 +382,7 @@ module bsp_sched
       .min_ok_i      (min_ok),
       .own_block_i   (own_block),
       .res_ok_i      (res_ok),
+      .stuck_i       (stuck),
       .accept_i      (rd_accept),
       .charge_valid_i(1'b0),
       .charge_ready_o(rd_charge_ready),
@@ -406,6 +408,7 @@ module bsp_sched
       .min_ok_i      ('0),
       .own_block_i   ('0),
       .res_ok_i      ('1),
+      .stuck_i       ('0),
       .accept_i      (wr_accept && wr_req_ready_i),
       .charge_valid_i(charge_valid),
       .charge_ready_o(charge_ready),

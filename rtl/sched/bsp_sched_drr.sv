@@ -24,6 +24,7 @@ module bsp_sched_drr
     input func_mask_t min_ok_i,
     input func_mask_t own_block_i,
     input func_mask_t res_ok_i,
+    input func_mask_t stuck_i,
 
     // Room downstream for one more request
     input logic accept_i,
@@ -83,7 +84,9 @@ module bsp_sched_drr
 
   // Classify functions for the pick
   assign can = part_q & cover_q & (HasQuota ? res_ok_i : '1);
-  assign wait_req = HasQuota ? (part_q & cover_q & ~own_block_i & ~res_ok_i) : '0;
+  // Keep a function that waits on room nobody returns out of the round, so the pointer can
+  // pass it and the deficits can rise for the functions that can still read
+  assign wait_req = HasQuota ? (part_q & cover_q & ~own_block_i & ~res_ok_i & ~stuck_i) : '0;
   assign bypass = HasQuota ? (part_q & cover_q & min_ok_i) : '0;
   assign normal_req = can | wait_req;
 

@@ -6,7 +6,8 @@ module bsp_sched_quota
   import bsp_pkg::*;
   import bsp_sched_pkg::*;
 #(
-    parameter int unsigned NumRelease = 3
+    parameter int unsigned NumRelease = 3,
+    parameter int unsigned QuietCycles = 256
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +33,9 @@ module bsp_sched_quota
     // Admission, registered
     output func_mask_t min_ok_o,
     output func_mask_t own_block_o,
-    output func_mask_t res_ok_o
+    output func_mask_t res_ok_o,
+    // Waiting for room that no read has returned for QuietCycles cycles
+    output func_mask_t stuck_o
 );
 
   localparam int unsigned TagRetW = $clog2(NumRelease + 1);
@@ -41,6 +44,7 @@ module bsp_sched_quota
   localparam int unsigned LineDeltaW = LineRetW + 1;
   localparam int unsigned DiffW = LineCountW + 2;
   localparam int unsigned ReachW = LineCountW + 1;
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
 
   typedef logic [TagRetW-1:0] tag_ret_t;
   typedef logic [LineRetW-1:0] line_ret_t;
@@ -59,7 +63,7 @@ module bsp_sched_quota
   logic [NumFunc-1:0][LineCountW-1:0] line_used_q, line_held_q;
   logic [TagCountW-1:0] tag_total_q, tag_shared_use_q;
   logic [LineCountW-1:0] line_total_q, line_shared_use_q;
-  func_mask_t min_ok_q, own_q, res_ok_q, tag_from_shared_q;
+  func_mask_t min_ok_q, own_q, res_ok_q, stuck_q, tag_from_shared_q;
   need_t [NumFunc-1:0] line_from_shared_q;
 
   tag_ret_t [NumFunc-1:0] tag_ret, tag_held_ret;
@@ -216,6 +220,37 @@ module bsp_sched_quota
     line_shared_room = diff_t'(line_shared_i) - diff_t'(line_shared_use_q);
   end
 
+  // Count the cycles since tags and lines last went back to the pool and to the block
+  localparam int unsigned RoomTagPool = 0;
+  localparam int unsigned RoomLinePool = 1;
+  localparam int unsigned RoomTagTotal = 2;
+  localparam int unsigned RoomLineTotal = 3;
+  localparam int unsigned NumRoom = 4;
+
+  logic [NumRoom-1:0] room_freed, room_quiet;
+  logic [NumRoom-1:0][QuietW-1:0] quiet_count_q;
+
+  always_comb begin
+    room_freed[RoomTagPool] = tag_held_ret_total != '0;
+    room_freed[RoomLinePool] = line_held_ret_total != '0;
+    room_freed[RoomTagTotal] = tag_ret_total != '0;
+    room_freed[RoomLineTotal] = line_ret_total != '0;
+    for (int unsigned r = 0; r < NumRoom; r++) begin
+      room_quiet[r] = quiet_count_q[r] == QuietW'(QuietCycles);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= {NumRoom{QuietW'(QuietCycles)}};
+    end else begin
+      for (int unsigned r = 0; r < NumRoom; r++) begin
+        if (room_freed[r]) quiet_count_q[r] <= '0;
+        else if (!room_quiet[r]) quiet_count_q[r] <= quiet_count_q[r] + QuietW'(1);
+      end
+    end
+  end
+
   // Find the most that each function's guarantee and the shared pool can ever give
   reach_t [NumFunc-1:0] line_reach_q;
   func_mask_t tag_unreachable_q;
@@ -233,7 +268,7 @@ module bsp_sched_quota
   end
 
   // Admit each function by comparing its need with the room left below each limit
-  func_mask_t min_ok_d, own_d, res_ok_d, tag_from_shared_d;
+  func_mask_t min_ok_d, own_d, res_ok_d, stuck_d, tag_from_shared_d;
   need_t [NumFunc-1:0] line_from_shared_d;
 
   always_comb begin
@@ -263,6 +298,10 @@ module bsp_sched_quota
       own_d[f] = tag_own || line_own || tag_unreachable_q[f] || line_unreachable;
       res_ok_d[f] = !(tag_own || line_own) && tag_total_ok && line_total_ok && tag_shared_ok
                     && line_shared_ok;
+      stuck_d[f] = (!tag_shared_ok && room_quiet[RoomTagPool])
+                   || (!line_shared_ok && room_quiet[RoomLinePool])
+                   || (!tag_total_ok && room_quiet[RoomTagTotal])
+                   || (!line_total_ok && room_quiet[RoomLineTotal]);
       tag_from_shared_d[f] = !tag_guar;
       line_from_shared_d[f] = line_over;
     end
@@ -273,12 +312,14 @@ module bsp_sched_quota
       min_ok_q <= '0;
       own_q <= '0;
       res_ok_q <= '0;
+      stuck_q <= '0;
       tag_from_shared_q <= '0;
       line_from_shared_q <= '0;
     end else begin
       min_ok_q <= min_ok_d;
       own_q <= own_d;
       res_ok_q <= res_ok_d;
+      stuck_q <= stuck_d;
       tag_from_shared_q <= tag_from_shared_d;
       line_from_shared_q <= line_from_shared_d;
     end
@@ -287,6 +328,7 @@ module bsp_sched_quota
   assign min_ok_o = min_ok_q;
   assign own_block_o = own_q;
   assign res_ok_o = res_ok_q;
+  assign stuck_o = stuck_q;
 
 `ifndef SYNTHESIS
   `BSP_ASSERT(QuotaTagsExist, tag_total_q <= TagCountW'(NumDataTag))
@@ -295,6 +337,7 @@ module bsp_sched_quota
   `BSP_ASSERT(QuotaSharedLinesCounted, line_shared_use_q <= line_total_q)
   `BSP_ASSERT(QuotaGrantOneHot, grant_valid_i |-> $onehot(grant_onehot_i))
   `BSP_ASSERT(QuotaGrantAdmitted, grant_valid_i |-> (grant_onehot_i & ~res_ok_q) == '0)
+  `BSP_ASSERT(QuotaStuckWaits, (stuck_q & res_ok_q) == '0)
   for (genvar f = 0; f < NumFunc; f++) begin : g_func
     `BSP_ASSERT(QuotaTagReturnHeld, TagCountW'(tag_ret[f]) <= tag_used_q[f])
     `BSP_ASSERT(QuotaLineReturnHeld, LineCountW'(line_ret[f]) <= line_used_q[f])

@@ -28,6 +28,7 @@ module sched_tag_bfm
   int min_latency = 20;
   int max_latency = 60;
   bit hold = 1'b0;
+  bit func_hold[NumFunc];
 
   // Observations
   int tags_held[NumFunc];
@@ -127,7 +128,8 @@ module sched_tag_bfm
       port  = 0;
       if (!hold) begin
         for (int i = 0; i < busy.size() && port < 2; i++) begin
-          if (busy[i].due <= cycle) begin
+          if (busy[i].due <= cycle
+              && !(busy[i].tclass == TC_DATA && func_hold[busy[i].func])) begin
             if (busy[i].tclass == TC_DATA) begin
               valid[port] = 1'b1;
               entry[port] = '{func: func_t'(busy[i].func), tag: 1'b1, lines: 4'(busy[i].lines)};

@@ -638,6 +638,7 @@ module tb_sched;
     u_tags.min_latency = 20;
     u_tags.max_latency = 60;
     u_tags.hold = 1'b0;
+    for (int f = 0; f < NumFunc; f++) u_tags.func_hold[f] = 1'b0;
     u_wr.ready_pct = 100;
     u_wr.ready_every = 1;
     u_wr.depth = 8;
@@ -1457,6 +1458,101 @@ module tb_sched;
     drain();
   endtask
 
+  // Functions within their minimums read beside one whose unanswered reads hold a shared pool
+  task automatic quota_pool_stuck(bit tags);
+    int kept[$];
+    int waited;
+    bit ended;
+
+    // Shrink the line pool to 40 lines, or the tag pool to 6 tags
+    if (tags) set_tag_quota(0, int'(NumDataTag) - 2 * (int'(NumFunc) - 1) - 6, NumDataTag);
+    else set_line_quota(0, int'(NumLine) - 8 * (int'(NumFunc) - 1) - 40, NumLine);
+    wait_cycles(4);
+    $display("  shared pools: %0d tags, %0d lines", dut.tag_shared, dut.line_shared);
+
+    // Let function 1 fill the pool with reads that are not answered
+    u_tags.func_hold[1] = 1'b1;
+    if (tags) func_sb[1].mrrs = 3'd0;
+    add_desc(1, 0, 64'h0000_0101_0000_0000, 48'h0, 65536);
+    wait_cycles(2000);
+    $display("  function 1 holds %0d tags and %0d lines", u_tags.tags_held[1],
+             u_tags.lines_held[1]);
+    if (tags ? (u_tags.tags_held[1] != 8) : (u_tags.lines_held[1] != 48))
+      fail("function 1 did not take its minimum and the whole pool");
+
+    // Copy 8 KiB on functions 2 and 3, every read within their minimums
+    for (int f = 2; f <= 3; f++) begin
+      for (int i = 0; i < 2; i++) begin
+        kept.push_back(next_slot);
+        add_desc(f, 0, 64'h0000_0200_0000_0000 + (64'(f) << 24) + 64'(i) * 64'h1000, 48'h0, 4096);
+      end
+    end
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      ended = 1'b1;
+      foreach (kept[i]) if (slot_issued[kept[i]] < 0) ended = 1'b0;
+    end while (!ended && waited < 20000);
+    $display("  functions 2 and 3 ended after %0d cycles", waited);
+    if (!ended || waited > 5000)
+      fail("functions within their minimums stopped behind a read that waits for the pool");
+
+    // Answer function 1 so that it ends
+    u_tags.func_hold[1] = 1'b0;
+    drain();
+  endtask
+
+  task automatic test_quota_pool_stuck_lines();
+    quota_pool_stuck(1'b0);
+  endtask
+
+  task automatic test_quota_pool_stuck_tags();
+    quota_pool_stuck(1'b1);
+  endtask
+
+  // A read that waits for the pool while another function keeps returning room to it gets the
+  // room that frees
+  task automatic test_quota_pool_waiter_served();
+    longint unsigned arrival, small_start, large_bytes, small_bytes;
+    set_line_quota(0, int'(NumLine) - 8 * (int'(NumFunc) - 1) - 40, NumLine);
+    set_line_quota(1, 0, NumLine);
+    set_line_quota(2, 0, NumLine);
+    func_sb[2].mrrs = 3'd0;
+    u_tags.min_latency = 200;
+    u_tags.max_latency = 300;
+
+    // Fill the pool with 128-byte reads, then ask for 512-byte ones
+    add_desc(2, 0, 64'h0000_0102_0000_0000, 48'h0, 1 << 20, 1'b1);
+    wait_cycles(2000);
+    arrival = cycle;
+    small_start = read_bytes[2];
+    add_desc(1, 0, 64'h0000_0101_0000_0000, 48'h0, 1 << 20, 1'b1);
+    wait_cycles(8000);
+    large_bytes = read_bytes[1];
+    small_bytes = read_bytes[2] - small_start;
+    $display("  first 512-byte read %0d cycles after its descriptor, then %0d bytes beside %0d",
+             (first_read_cycle[1] == 0) ? -1 : longint'(first_read_cycle[1] - arrival),
+             large_bytes, small_bytes);
+    if (first_read_cycle[1] == 0 || first_read_cycle[1] - arrival > 1000)
+      fail("the 512-byte read waited longer than the reads holding the pool");
+    if (large_bytes * 10 < (large_bytes + small_bytes) * 4)
+      fail("the function with 512-byte reads lost its turns at the pool");
+
+    // Stop both functions
+    for (int f = 1; f <= 2; f++) begin
+      func_teardown[f] = 1'b1;
+      func_bme[f] = 1'b0;
+    end
+    u_tags.min_latency = 20;
+    u_tags.max_latency = 40;
+    drain(40000);
+    for (int f = 1; f <= 2; f++) begin
+      func_teardown[f] = 1'b0;
+      func_bme[f] = 1'b1;
+    end
+  endtask
+
   task automatic wait_requests(int slot, int count);
     int waited;
     waited = 0;
@@ -1847,6 +1943,9 @@ module tb_sched;
       "quota_min",
       "quota_min_above_max",
       "quota_unreachable",
+      "quota_pool_stuck_lines",
+      "quota_pool_stuck_tags",
+      "quota_pool_waiter_served",
       "fail_stop",
       "halt_stop",
       "fail_queue_stop",
@@ -1884,6 +1983,9 @@ module tb_sched;
       "quota_min": test_quota_min();
       "quota_min_above_max": test_quota_min_above_max();
       "quota_unreachable": test_quota_unreachable();
+      "quota_pool_stuck_lines": test_quota_pool_stuck_lines();
+      "quota_pool_stuck_tags": test_quota_pool_stuck_tags();
+      "quota_pool_waiter_served": test_quota_pool_waiter_served();
       "fail_stop": test_fail_stop();
       "halt_stop": test_halt_stop();
       "fail_queue_stop": test_fail_queue_stop();

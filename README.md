@@ -194,14 +194,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
   queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
-- A function within its minimums can be held up by another function that waits for the shared pool. In
-  `test_quota_min_beside_stuck_reads`, f1's dropped reads hold its MIN of 8 lines and the whole 40-line pool until
-  they time out, and f2 and f3, whose 512-byte reads need 8 lines and 1 tag within their own MIN, issue no second
-  read for 29,247 cycles, until f1's first timeout. The deficit round of bsp_sched_drr keeps its pointer on the
-  waiting function and raises no new quanta while it waits, so a function that has spent its quantum gets no new
-  one. Giving new quanta to the functions within their minimums while the round waits mends this case, but it
-  gives weight-1 functions more than twice their share in `test_fairness_weights_with_minimums`, so it is not in the
-  design.
 - Queues of one function wait behind the function's own ring walks. In `test_queue_places_shared`, while q0 of f62
   waits for a walk of its ring with table reads answered after 2,000 cycles, 256-byte copies on f62's three queues
   with cached rings take 15,861 cycles to their records. Another function's cached copies beside the same walks
