@@ -18,8 +18,10 @@
   // pool, which covers the 4 lines that f4's read needs, so only the turn of the round remains
   localparam longint PoolWaiterBound = 1000;
 
-  // A function that gets no read in a share window (ShareWindow, 65,536 cycles) has none of its
-  // weighted share, so f1's first read must be accepted within one window of its doorbell
+  // A pool waiter keeps its turn while the pool keeps returning room, so f1's first read waits for
+  // its descriptor fetch and for f5's and f6's reads in flight to return 8 lines, each within one
+  // host latency of 700 cycles, plus their drain
+  localparam longint WaiterBound = 2000;
 
   longint unsigned pool_freed_at;
   int pool_use_peak;
@@ -281,7 +283,7 @@
     doorbell = cycle;
     ring_doorbell(1, 0);
     tb_note("f1 rung");
-    stop = doorbell + ShareWindow;
+    stop = doorbell + 4 * WaiterBound;
     while (first_data_read(1, from) == 0 && cycle < stop) wait_cycles(16);
     waiter_read = first_data_read(1, from);
 
@@ -289,11 +291,14 @@
     if (missing_of(5) == 0 || missing_of(6) == 0)
       tb_error("f5 or f6 ran out of work before f1's read, so the wait was not measured");
     if (waiter_read == 0) begin
-      tb_error($sformatf("f1 issued no read in the %0d cycles after its doorbell", ShareWindow));
+      tb_error($sformatf("f1 issued no read in the %0d cycles after its doorbell", 4 * WaiterBound));
     end else begin
       longint waited = longint'(waiter_read) - longint'(doorbell);
       tb_note($sformatf("measure: f1_pool_read_after_doorbell_cycles %0d (target <= %0d)",
-                        waited, ShareWindow));
+                        waited, WaiterBound));
+      if (waited > WaiterBound)
+        tb_error($sformatf("f1 waited %0d cycles for its first read while the pool returned room",
+                           waited));
     end
     finish_pool_test(pool_funcs, 400_000);
     tb_note($sformatf("f1, f5 and f6 held at most %0d lines together", pool_use_peak));
