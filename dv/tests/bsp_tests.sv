@@ -1412,5 +1412,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_invev.sv"
 `include "dv/tests/bsp_tests_vfrm.sv"
 `include "dv/tests/bsp_tests_mapped.sv"
+`include "dv/tests/bsp_tests_msixstale.sv"
 
 endmodule
