@@ -6,6 +6,8 @@
   localparam int LateLog2 = 6;
   localparam int LateRefill = 3;
   localparam int LateDepth = 6;
+  localparam int OneAheadRefill = 1;
+  localparam int OneAheadDepth = 2;
   localparam int LateStart = 4000;
   localparam int LateGapBins = 4;
   localparam int LateSpanBins = PerfWindowBins + LateGapBins;
@@ -57,8 +59,10 @@
       end
   endfunction
 
-  // Keep every queue between three and six copies ahead, mapping each page as it is posted
-  task automatic keep_late(input int funcs, input int queue_count);
+  // Top each queue up to depth copies once it holds refill or fewer, mapping each page as it is
+  // posted
+  task automatic keep_late(input int funcs, input int queue_count, input int refill,
+                           input int depth);
     int seen = record_log.size();
     late_active = 1;
     while (late_running) begin
@@ -70,8 +74,8 @@
       for (int f = 0; f < funcs; f++)
         for (int q = 0; q < queue_count; q++) begin
           int key = f * 16 + q;
-          if (late_posted[key] - late_done[key] <= LateRefill) begin
-            while (late_posted[key] - late_done[key] < LateDepth) post_late_copy(f, q);
+          if (late_posted[key] - late_done[key] <= refill) begin
+            while (late_posted[key] - late_done[key] < depth) post_late_copy(f, q);
             ring_doorbell(f, q);
           end
         end
@@ -92,16 +96,18 @@
   endtask
 
   // Start the streams and return the cycle of the first doorbells
-  task automatic start_late(input int funcs, input int queue_count, output longint unsigned rung);
+  task automatic start_late(input int funcs, input int queue_count, input int refill,
+                            input int depth, output longint unsigned rung);
     late_running = 1;
     fork
       count_payload();
-      keep_late(funcs, queue_count);
+      keep_late(funcs, queue_count, refill, depth);
     join_none
     wait_cycles(1);
     rung = cycle;
-    tb_note($sformatf("%0d streams running, each page mapped just before its copy is posted",
-                      funcs * queue_count));
+    tb_note($sformatf({"%0d streams running, each topped up to %0d copies when it holds %0d, ",
+                       "with each page mapped just before its copy is posted"},
+                      funcs * queue_count, depth, refill));
   endtask
 
   // Stop the streams, let every copy finish and check each byte against the model
@@ -114,9 +120,9 @@
     if (faults_seen.size() > 0) tb_error($sformatf("%0d faults logged", faults_seen.size()));
   endtask
 
-  // Count table reads accepted on RQ between two cycles, by table level
-  function automatic int note_table_reads(int funcs, longint unsigned from,
-                                          longint unsigned stop_at);
+  // Count table reads accepted on RQ between two cycles, by table level, against the pages moved
+  function automatic void note_table_reads(int funcs, longint unsigned from,
+                                           longint unsigned stop_at, longint unsigned pages);
     int walks[4] = '{0, 0, 0, 0};
     int level[addr_t];
     table_levels(funcs, level);
@@ -130,7 +136,9 @@
     end
     tb_note($sformatf("table reads from cycle %0d to %0d: %0d level 2, %0d level 1, %0d level 0",
                       from, stop_at, walks[2], walks[1], walks[0]));
-    return walks[0] + walks[1] + walks[2] + walks[3];
+    tb_note($sformatf("%0d table reads and %0d pages moved, %0.2f pages per level 0 read",
+                      walks[0] + walks[1] + walks[2] + walks[3], pages,
+                      walks[0] > 0 ? real'(pages) / real'(walks[0]) : 0.0));
   endfunction
 
   // Average bytes of each weight's functions against their weighted share over the span
@@ -183,7 +191,7 @@
     warm_late_rings(funcs, 1);
 
     // Run the streams and measure two windows after the start
-    start_late(funcs, 1, rung);
+    start_late(funcs, 1, LateRefill, LateDepth, rung);
     first_bin = int'((rung + LateStart + PerfBin - 1) / PerfBin);
     span_start = longint'(first_bin) * PerfBin;
     tb_note($sformatf("windows from cycle %0d and %0d, %0d cycles each", span_start,
@@ -193,9 +201,8 @@
     // Compare both windows with the weighted shares
     check_weighted_shares(write, first_bin, funcs, label, LateSpanBins, LateGapBins);
     note_weight_averages(write, first_bin, funcs, label);
-    tb_note($sformatf("%0d table reads and %0d pages moved over the span",
-                      note_table_reads(funcs, span_start, span_start + LateSpanBins * PerfBin),
-                      payload_in(write, first_bin, LateSpanBins) / 4096));
+    note_table_reads(funcs, span_start, span_start + LateSpanBins * PerfBin,
+                     payload_in(write, first_bin, LateSpanBins) / 4096);
     finish_late();
   endtask
 
@@ -208,7 +215,7 @@
   endtask
 
   // Both directions on 64 functions, every copy on a page mapped just before it
-  task automatic test_throughput_pages_mapped_late();
+  task automatic late_throughput(input string label, input int refill, input int depth);
     int funcs = 64;
     int first_bin;
     longint unsigned rung;
@@ -220,18 +227,27 @@
     warm_late_rings(funcs, 2);
 
     // Measure one window after the start
-    start_late(funcs, 2, rung);
-    measure_rates(rung + LateStart, "mapped_late", first_bin);
+    start_late(funcs, 2, refill, depth, rung);
+    measure_rates(rung + LateStart, label, first_bin);
     window_start = longint'(first_bin) * PerfBin;
     note_spread(first_bin, funcs, "pages mapped late");
-    tb_note($sformatf("table reads in the window: %0d",
-                      note_table_reads(funcs, window_start, window_start + PerfWindow)));
-    tb_note($sformatf("pages moved in the window: %0d",
-                      (payload_in(0, first_bin, PerfWindowBins) +
-                       payload_in(1, first_bin, PerfWindowBins)) / 4096));
+    note_table_reads(funcs, window_start, window_start + PerfWindow,
+                     (payload_in(0, first_bin, PerfWindowBins) +
+                      payload_in(1, first_bin, PerfWindowBins)) / 4096);
     finish_late();
+  endtask
+
+  // Three to six copies queued on each stream
+  task automatic test_throughput_pages_mapped_late();
+    late_throughput("mapped_late", LateRefill, LateDepth);
+  endtask
+
+  // One copy queued behind the running one, so a level 0 read finds no later page mapped
+  task automatic test_throughput_pages_mapped_one_ahead();
+    late_throughput("mapped_one_ahead", OneAheadRefill, OneAheadDepth);
   endtask
 
   `BSP_TEST("test_fairness_pages_mapped_late", test_fairness_pages_mapped_late)
   `BSP_TEST("test_fairness_writes_pages_mapped_late", test_fairness_writes_pages_mapped_late)
   `BSP_TEST("test_throughput_pages_mapped_late", test_throughput_pages_mapped_late)
+  `BSP_TEST("test_throughput_pages_mapped_one_ahead", test_throughput_pages_mapped_one_ahead)
