@@ -1411,6 +1411,7 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_tenants.sv"
 `include "dv/tests/bsp_tests_invev.sv"
 `include "dv/tests/bsp_tests_vfrm.sv"
+`include "dv/tests/bsp_tests_mapped.sv"
 `include "dv/tests/bsp_tests_msixstale.sv"
 `include "dv/tests/bsp_tests_poolwait.sv"
 
