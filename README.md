@@ -176,10 +176,18 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 - With every 4 KiB copy on a page not yet cached, 64 functions reach 89.8% H2D and 91.8% D2H
   (`test_throughput_translation_misses`), and 84.6% H2D and 84.3% D2H when each function's two streams walk
-  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). The table
-  walks set the rate. In each measured window of 65,536 cycles the seven walkers open to copies made about 700 to
-  730 table reads, about all they can at the host model's latency, and moved 1,730 to 1,860 pages. About 170 to 240
-  of the reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams.
+  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). In both
+  tests every page is mapped before the copies start. The table walks set the rate. In each measured window of
+  65,536 cycles the seven walkers open to copies made about 700 to 730 table reads, about all they can at the host
+  model's latency, and moved 1,730 to 1,860 pages. About 170 to 240 of the reads are of levels 2 and 1, which the
+  64-entry table-pointer cache does not keep for 128 streams. These figures rest on the level 0 fill placing the
+  next three valid leaves of each table read, so they hold only while the next pages are mapped when their table
+  is read. When each page is mapped just before its copy is posted, a level 0 read can place only the pages of
+  copies already queued. With three to six copies queued on each stream, 64 functions reach 70.1% H2D and 73.5%
+  D2H (`test_throughput_pages_mapped_late`, 70.1% to 72.1% and 72.0% to 74.0% on seeds 1 to 6, about 3.5 pages
+  for each level 0 read). With one copy queued behind the running one, they reach 47.7% H2D and 47.6% D2H
+  (`test_throughput_pages_mapped_one_ahead`, 47.6% to 48.8% and 47.6% to 48.3% on seeds 1 to 6, about 2 pages for
+  each level 0 read).
 - When the walkers set the rate, they are shared by function in turn without the weights, so with weights 1 to 8 the
   worst share error is 602% for reads and 610% for writes against 5% (`test_fairness_translation_misses`). A waiting
   function gets a walker before a second walk of any other function starts. Handing the walkers out by weight credit
