@@ -113,6 +113,7 @@ module bsp_sched
     output func_mask_t old_busy_o,
     output func_mask_t func_busy_o,
     output logic       quota_overcommit_o,
+    output logic       [NumFunc-1:0][WeightW-1:0] weight_o,
 
     // Faults
     output logic   fault_valid_o,
@@ -188,6 +189,7 @@ module bsp_sched
   end
 
   assign init_done_o = init_q;
+  assign weight_o = weight;
 
   bsp_sched_cfg u_cfg (
       .clk_i,

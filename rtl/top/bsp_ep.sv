@@ -174,6 +174,7 @@ module bsp_ep
   func_mask_t queue_busy, sched_busy, cpl_busy, wr_busy;
   func_mask_t inv_req, inv_done;
   logic quota_overcommit;
+  logic [NumFunc-1:0][WeightW-1:0] weight;
 
   // Faults
   logic [NumFaultSrc-1:0] fault_valid;
@@ -290,6 +291,7 @@ module bsp_ep
     .reg_rsp_o       (reg_rsp[RU_XLAT]),
     .func_enabled_i  (func_enabled),
     .func_teardown_i (func_teardown),
+    .weight_i        (weight),
     .req_valid_i     (xlat_req_valid),
     .req_ready_o     (xlat_req_ready),
     .req_i           (xlat_req),
@@ -396,6 +398,7 @@ module bsp_ep
     .old_busy_o        (sched_old_busy),
     .func_busy_o       (sched_busy),
     .quota_overcommit_o(quota_overcommit),
+    .weight_o          (weight),
     .fault_valid_o     (fault_valid[4]),
     .fault_o           (fault[4])
   );

@@ -17,8 +17,9 @@ module bsp_xlat
     output reg_rsp_t reg_rsp_o,
 
     // Function state
-    input func_mask_t func_enabled_i,
-    input func_mask_t func_teardown_i,
+    input func_mask_t               func_enabled_i,
+    input func_mask_t               func_teardown_i,
+    input weight_t    [NumFunc-1:0] weight_i,
 
     // Lookups
     input  logic      [NumXlatClient-1:0] req_valid_i,
@@ -158,6 +159,7 @@ module bsp_xlat
       .bypass_i               (bypass),
       .root_i                 (root),
       .cap_leaf_i             (cap_leaf),
+      .weight_i,
       .epoch_i                (epoch),
       .flip_i                 (flip),
       .mark_i                 (mark),

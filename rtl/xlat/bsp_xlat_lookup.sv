@@ -22,6 +22,7 @@ module bsp_xlat_lookup
     input func_mask_t               bypass_i,
     input ppn_t       [NumFunc-1:0] root_i,
     input cap_t       [NumFunc-1:0] cap_leaf_i,
+    input weight_t    [NumFunc-1:0] weight_i,
 
     // Epochs and invalidation
     input  func_mask_t epoch_i,
@@ -72,13 +73,28 @@ module bsp_xlat_lookup
   localparam int unsigned ClientW = $clog2(NumXlatClient);
   localparam walker_mask_t MsixWalkerMask = walker_mask_t'(1) << (NumWalker - 1);
   localparam int unsigned MsixSlot = NumLookupSlot - 1;
-  localparam int unsigned OwedWaitW = 9;
-  localparam int unsigned NumStream = 4;
+  localparam int unsigned OwedWaitW = 8;
+  localparam int unsigned NumFlow = 2 * NumFunc;
+  localparam int unsigned PlaceKeyW = WalkLeadW + 1;
+  localparam int unsigned KeyW = PlaceKeyW + FuncW + 1;
+  localparam int unsigned GroupSize = NumFlow < 8 ? NumFlow : 8;
+  localparam int unsigned NumGroup = NumFlow / GroupSize;
 
   typedef logic [NumLookupSlot-1:0] slot_mask_t;
   typedef logic [ClientW-1:0] client_t;
-  typedef logic [$clog2(NumStream)-1:0] stream_t;
-  typedef func_mask_t [NumStream-1:0] stream_mask_t;
+  typedef logic [WalkLeadW-1:0] lead_t;
+  typedef logic [PlaceKeyW-1:0] place_key_t;
+
+  // A function's reads or writes, which share walkers by weight
+  typedef logic [FuncW:0] flow_t;
+  typedef logic [NumFlow-1:0] flow_mask_t;
+
+  // A flow in the search for the lowest walk tag
+  typedef struct packed {
+    logic valid;
+    logic [KeyW-1:0] key;
+    flow_t flow;
+  } rank_t;
 
   typedef enum logic [1:0] {
     OP_LOOKUP,
@@ -144,13 +160,23 @@ module bsp_xlat_lookup
   ppn_t p3_root_q;
   client_t client_pointer_q;
 
-  // Slot rounds
-  stream_mask_t owed_q, served_q, later_q;
+  // Places owed to flows refused one
+  flow_mask_t owed_q, place_ok_q;
   logic [OwedWaitW-1:0] owed_wait_q;
 
+  // Walk tags and the search for the lowest
+  walk_tag_t [NumFlow-1:0] tag_q;
+  walk_tag_t virtual_q;
+  flow_t rotate_q, scrub_q;
+  rank_t [NumGroup-1:0] turn_group_q, owed_group_q;
+  place_key_t owed_key_q;
+  lead_t p3_step_q;
+  logic [1:0] settle_q;
+
   // Walker turns
-  func_t turn_q, turn_func_q;
-  lookup_slot_t [NumFunc-1:0] turn_slot_q;
+  flow_t turn_flow_q;
+  logic turn_valid_q;
+  lookup_slot_t [NumFlow-1:0] turn_slot_q;
   logic hold_q;
   lookup_slot_t hold_slot_q;
 
@@ -165,13 +191,17 @@ module bsp_xlat_lookup
   lookup_slot_t replay_slot, turn_slot, turn_after, turn_start;
   lookup_slot_t client_slot;
   logic respond_any, prompt_any, free_any, client_slot_any, walker_any, msix_walker_any;
-  func_mask_t asking_func;
-  func_t turn_pick;
+  flow_mask_t asking_flow;
   logic take_turn, take_hold, turn_pipe, turn_busy, turn_ready, shared_ok;
   logic slot_allowed, grant, owed_retry, owed_timeout;
   func_t client_func;
-  stream_t client_stream, p3_stream;
-  stream_mask_t owed_next, served_next, later_next;
+  flow_mask_t owed_next, behind;
+  flow_t client_flow, p3_flow;
+  lead_t [NumFlow-1:0] lead;
+  rank_t [NumFlow-1:0] turn_rank, owed_rank;
+  rank_t turn_best, owed_best;
+  logic charge;
+  walk_tag_t charge_gap, charge_tag, scrub_gap;
   walker_mask_t walker_usable;
   logic take_respond, take_sweep, take_fill, take_replay, take_client;
   client_t client_pick;
@@ -201,6 +231,10 @@ module bsp_xlat_lookup
   ppn_t found_ppn;
 
   assign epoch_next = epoch_i ^ flip_i;
+
+  function automatic flow_t flow_of(func_t func, logic write);
+    return {write, func};
+  endfunction
 
   function automatic xlat_leaf_t make_leaf(func_t func, leaf_size_e size,
                                            logic [HostAddrW-1:PageShift] va_page, ppn_t ppn,
@@ -236,7 +270,7 @@ module bsp_xlat_lookup
   assign msix_walker_any = (walker_free_i & MsixWalkerMask) != '0;
 
   always_comb begin
-    asking_func = '0;
+    asking_flow = '0;
     for (int unsigned s = 0; s < NumLookupSlot; s++) begin
       respond_ready[s] = slot_state_q[s] == SL_ATTACHED
                       && (walker_done_i[slot_walker_q[s]] || walker_retry_q[slot_walker_q[s]]);
@@ -244,9 +278,9 @@ module bsp_xlat_lookup
       prompt[s] = slot_state_q[s] == SL_WAITING
                && (slot_teardown_q[s]
                    || (slot_q[s].client == client_t'(XC_MSIX) && msix_walker_any));
-      in_turn[s] = asking[s] && slot_q[s].func == turn_func_q;
+      in_turn[s] = asking[s] && flow_of(slot_q[s].func, slot_q[s].write) == turn_flow_q;
       free_slot[s] = slot_state_q[s] == SL_FREE;
-      if (asking[s]) asking_func[slot_q[s].func] = 1'b1;
+      if (asking[s]) asking_flow[flow_of(slot_q[s].func, slot_q[s].write)] = 1'b1;
     end
   end
 
@@ -276,24 +310,85 @@ module bsp_xlat_lookup
     free_any = (free_slot & ~(slot_mask_t'(1) << MsixSlot)) != '0;
   end
 
-  // Give walkers to waiting lookups in turn by function. The function is picked a cycle ahead,
-  // and one turn is in the pipeline at a time, so the walker it saw free is still free at the
-  // last stage. While any lookup waits or a turn is in the pipeline, only the turn and MSI-X
-  // lookups on their own walker start walks. A turn first looks the page up again, because a
-  // walk may have placed its leaf meanwhile, and keeps the turn for a second pass when it must
-  // look for the table pointer.
+  // Rank every flow by how far its walk tag is ahead of the virtual time. A flow whose tag is
+  // behind it counts as level with it and goes before the flows that are level. Ties go round
+  // from the flow after the last one charged.
+  function automatic rank_t better(rank_t a, rank_t b);
+    if (!b.valid) return a;
+    if (!a.valid) return b;
+    return b.key < a.key ? b : a;
+  endfunction
+
+  function automatic rank_t group_best(rank_t [GroupSize-1:0] ranks);
+    rank_t [GroupSize-1:0] level;
+    level = ranks;
+    for (int unsigned span = 1; span < GroupSize; span *= 2) begin
+      for (int unsigned i = 0; i + span < GroupSize; i += 2 * span) begin
+        level[i] = better(level[i], level[i+span]);
+      end
+    end
+    return level[0];
+  endfunction
+
   always_comb begin
-    turn_pick = turn_q;
-    for (int i = NumFunc - 1; i >= 0; i--) begin
-      if (asking_func[func_t'(turn_q + func_t'(i))]) turn_pick = func_t'(turn_q + func_t'(i));
+    for (int unsigned f = 0; f < NumFlow; f++) begin
+      walk_tag_t gap;
+      gap = tag_q[f] - virtual_q;
+      behind[f] = gap[WalkTagW-1];
+      lead[f] = behind[f] ? '0 : lead_t'(gap);
+      turn_rank[f].valid = asking_flow[f];
+      turn_rank[f].key = {lead[f], !behind[f], flow_t'(flow_t'(f) - rotate_q)};
+      turn_rank[f].flow = flow_t'(f);
+      owed_rank[f] = turn_rank[f];
+      owed_rank[f].valid = owed_q[f];
     end
   end
 
-  assign turn_start = turn_slot_q[turn_func_q] + 1'b1;
+  // Find the lowest tag in two cycles, first in groups of eight
+  always_comb begin
+    turn_best = '0;
+    owed_best = '0;
+    for (int unsigned g = 0; g < NumGroup; g++) begin
+      turn_best = better(turn_best, turn_group_q[g]);
+      owed_best = better(owed_best, owed_group_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_group_q <= '0;
+      owed_group_q <= '0;
+      turn_flow_q <= '0;
+      turn_valid_q <= 1'b0;
+      owed_key_q <= '0;
+      place_ok_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < NumGroup; g++) begin
+        turn_group_q[g] <= group_best(turn_rank[g*GroupSize+:GroupSize]);
+        owed_group_q[g] <= group_best(owed_rank[g*GroupSize+:GroupSize]);
+      end
+      turn_flow_q <= turn_best.flow;
+      turn_valid_q <= turn_best.valid;
+      owed_key_q <= owed_best.key[KeyW-1:FuncW+1];
+      for (int unsigned f = 0; f < NumFlow; f++) begin
+        place_ok_q[f] <= {lead[f], !behind[f]} <= owed_key_q;
+      end
+    end
+  end
+
+  // Give a free walker to the waiting flow with the lowest tag. The pick is two cycles old,
+  // so no turn is taken for two cycles after a tag moves or a lookup starts to wait, and one
+  // turn is in the pipeline at a time, so the walker it saw free is still free at the last
+  // stage. While any lookup waits or a turn is in the pipeline, only the turn and MSI-X lookups
+  // on their own walker start walks. A turn first looks the page up again, because a walk may
+  // have placed its leaf meanwhile, and keeps the turn for a second pass when it must look for
+  // the table pointer.
+  assign turn_start = turn_slot_q[turn_flow_q] + 1'b1;
   assign turn_pipe = (p1_q.valid && p1_q.turn) || (p2_q.valid && p2_q.turn)
                   || (p3_q.valid && p3_q.turn);
   assign turn_busy = turn_pipe || hold_q;
-  assign turn_ready = (in_turn != '0 && walker_any && !turn_busy) || (hold_q && !turn_pipe);
+  assign turn_ready = (in_turn != '0 && turn_valid_q && settle_q == '0 && walker_any && !turn_busy)
+                   || (hold_q && !turn_pipe);
   assign shared_ok = p3_q.turn
                   || (asking == '0 && !(p1_q.valid && p1_q.turn) && !(p2_q.valid && p2_q.turn));
 
@@ -313,15 +408,12 @@ module bsp_xlat_lookup
     end
   end
 
-  // Give the picked client a free slot. While requesters are owed a slot, only they are given
-  // one, and others' misses are retried. A requester is a function's reads or writes on the
-  // scheduler or queue client, so the data reads of a function cannot take the turns of its
-  // writes or its descriptor fetches. The last slot is kept for MSI-X lookups, which never wait
-  // for a round.
+  // Give the picked client a free slot. While flows are owed a slot, a slot goes only to a flow
+  // ranked no lower than the best of them, and others' misses are retried. The last slot is kept
+  // for MSI-X lookups, which never wait for one.
   assign client_func = req_i[client_pick].func;
-  assign client_stream = {client_pick == client_t'(XC_QUEUE), req_i[client_pick].write};
-  assign p3_stream = {p3_q.client == client_t'(XC_QUEUE), p3_q.write};
-  assign slot_allowed = owed_q == '0 || owed_q[client_stream][client_func];
+  assign client_flow = flow_of(client_func, req_i[client_pick].write);
+  assign slot_allowed = owed_q == '0 || place_ok_q[client_flow];
 
   always_comb begin
     client_slot = free_index;
@@ -625,71 +717,72 @@ module bsp_xlat_lookup
 
   assign start_valid_o = start;
 
-  // Share slots in rounds
+  // Owe slots to flows whose misses found none
   assign grant = take_client && client_slot_any && client_pick != client_t'(XC_MSIX);
   assign owed_retry = slot_short && p3_q.client != client_t'(XC_MSIX);
   assign owed_timeout = owed_wait_q == '1;
 
+  // Forget the debts of the best ranked flows when they leave a free slot unclaimed for long,
+  // because a flow whose request was given up never asks again. Flows of functions in teardown
+  // are dropped at once.
   always_comb begin
-    owed_next = owed_q;
-    served_next = served_q;
-    later_next = later_q;
-
-    // Clear the debt of a requester given a slot
-    if (grant) begin
-      owed_next[client_stream][client_func] = 1'b0;
-      if (owed_q != '0) served_next[client_stream][client_func] = 1'b1;
-    end
-
-    // Owe a slot to a requester whose miss found none, or to the next round once served
-    if (owed_retry) begin
-      if (served_next[p3_stream][p3_q.func]) later_next[p3_stream][p3_q.func] = 1'b1;
-      else owed_next[p3_stream][p3_q.func] = 1'b1;
-    end
-
-    // Drop functions in teardown, whose requests are discarded
-    for (int unsigned r = 0; r < NumStream; r++) begin
-      owed_next[r]  = owed_next[r] & ~teardown_i;
-      later_next[r] = later_next[r] & ~teardown_i;
-    end
-
-    // End a round when every owed requester was served, or when owed requesters leave a free
-    // slot unclaimed for long, so a requester that stops asking cannot hold the slots
-    if (owed_next == '0 || owed_timeout) begin
-      owed_next   = later_next;
-      served_next = '0;
-      later_next  = '0;
-    end
+    owed_next = owed_timeout ? owed_q & ~place_ok_q : owed_q;
+    if (grant) owed_next[client_flow] = 1'b0;
+    if (owed_retry) owed_next[p3_flow] = 1'b1;
+    owed_next = owed_next & ~{teardown_i, teardown_i};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
-      served_q <= '0;
-      later_q <= '0;
       owed_wait_q <= '0;
     end else begin
       owed_q <= owed_next;
-      served_q <= served_next;
-      later_q <= later_next;
       if (owed_q == '0 || grant || !free_any || owed_timeout) owed_wait_q <= '0;
       else owed_wait_q <= owed_wait_q + 1'b1;
     end
   end
 
-  // Advance the turn past the function served, and its slot pointer past the slot
+  // Charge every walk on the shared walkers to its flow, counting a tag behind the virtual time
+  // from the virtual time, which then moves to the tag charged. One flow a cycle is checked, and
+  // a tag far behind is pulled up to just below the virtual time, so the modular distance
+  // between live tags never wraps and the flow still counts as behind.
+  assign charge = start && !MsixWalkerMask[free_walker];
+  assign p3_flow = flow_of(p3_q.func, p3_q.write);
+  assign charge_gap = tag_q[p3_flow] - virtual_q;
+  assign charge_tag = charge_gap[WalkTagW-1] ? virtual_q : tag_q[p3_flow];
+  assign scrub_gap = tag_q[scrub_q] - virtual_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q <= '0;
-      turn_func_q <= '0;
+      tag_q <= '0;
+      virtual_q <= '0;
+      rotate_q <= '0;
+      scrub_q <= '0;
+      p3_step_q <= '0;
+      settle_q <= '0;
+    end else begin
+      p3_step_q <= WalkStep[weight_i[p2_q.func]];
+      scrub_q <= scrub_q + 1'b1;
+      if (scrub_gap[WalkTagW-1] && scrub_gap != '1) tag_q[scrub_q] <= virtual_q - 1'b1;
+      if (charge) begin
+        tag_q[p3_flow] <= charge_tag + walk_tag_t'(p3_step_q);
+        virtual_q <= charge_tag;
+        rotate_q <= p3_flow + 1'b1;
+      end
+      settle_q <= {settle_q[0], charge || wait_walker || probe};
+    end
+  end
+
+  // Move the flow's slot pointer past the slot given a turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       turn_slot_q <= '0;
       hold_q <= 1'b0;
       hold_slot_q <= '0;
     end else begin
-      turn_func_q <= turn_pick;
       if (take_turn && !take_hold) begin
-        turn_q <= turn_func_q + 1'b1;
-        turn_slot_q[turn_func_q] <= turn_slot;
+        turn_slot_q[turn_flow_q] <= turn_slot;
       end
       if (take_hold) hold_q <= 1'b0;
       if (p3_q.valid && p3_q.turn && probe) begin
@@ -810,8 +903,7 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupMsixSlotKept,
               take_client && client_slot_any && client_pick != client_t'(XC_MSIX)
               |-> client_slot != lookup_slot_t'(MsixSlot))
-  `BSP_ASSERT(LookupRoundGrant, grant && owed_q != '0 |-> owed_q[client_stream][client_func])
-  `BSP_ASSERT(LookupOwedApart, (owed_q & later_q) == '0)
+  `BSP_ASSERT(LookupPlaceOrder, grant && owed_q != '0 |-> place_ok_q[client_flow])
   `BSP_ASSERT(LookupSlotResponding,
               p3_q.valid && p3_q.kind == OP_RESPOND |-> slot_state_q[p3_q.slot] == SL_RESPONDING)
   `BSP_ASSERT(LookupRespondDone,
@@ -829,41 +921,43 @@ module bsp_xlat_lookup
   `BSP_ASSERT(LookupRspEpoch, respond && !rsp.retry |-> rsp.leaf.epoch == epoch_next[p3_q.func])
 
   // A turn finds the walker it was given, and every other start waits while a lookup waits
-  logic shared_start;
-  assign shared_start = start && !MsixWalkerMask[free_walker];
   `BSP_ASSERT(LookupTurnWalker, p3_q.valid && p3_q.turn |-> !wait_walker)
-  `BSP_ASSERT(LookupTurnOnly, shared_start && asking != '0 |-> p3_q.turn)
+  `BSP_ASSERT(LookupTurnOnly, charge && asking != '0 |-> p3_q.turn)
   `BSP_ASSERT(LookupTurnAlone, take_turn |-> !turn_pipe)
   `BSP_ASSERT(LookupHoldWaits, hold_q |-> slot_state_q[hold_slot_q] == SL_WAITING)
   `BSP_ASSERT(LookupHoldPointer, p3_q.valid && p3_q.turn && p3_q.pointer |-> !probe)
 
-  // Once a function waits for a walker, at most one walk of every other function starts before
-  // its next turn
-  func_mask_t [NumFunc-1:0] started_ahead_q;
-  logic turn_overrun;
+  // Every tag stays within one step above the virtual time, and far from wrapping below it
+  for (genvar f = 0; f < NumFlow; f++) begin : g_tag
+    walk_tag_t gap;
+    assign gap = tag_q[f] - virtual_q;
+    `BSP_ASSERT(LookupTagNear, gap[WalkTagW-1] ? gap[WalkTagW-2] : gap <= walk_tag_t'(WalkUnit))
+  end
+
+  // A turn's walk starts at the lowest tag of every flow that waited when it was picked, which
+  // is every flow waiting for the last five cycles
+  logic [2:0] asking_age_q[NumFlow];
+  logic turn_out_of_order;
   always_comb begin
-    turn_overrun = 1'b0;
-    for (int unsigned f = 0; f < NumFunc; f++) begin
-      if (shared_start && asking_func[f] && p3_q.func != func_t'(f)
-          && started_ahead_q[f][p3_q.func]) begin
-        turn_overrun = 1'b1;
+    turn_out_of_order = 1'b0;
+    for (int unsigned f = 0; f < NumFlow; f++) begin
+      if (charge && p3_q.turn && !p3_q.pointer && asking_flow[f] && asking_age_q[f] >= 3'd5
+          && p3_flow != flow_t'(f) && turn_rank[f].key < turn_rank[p3_flow].key) begin
+        turn_out_of_order = 1'b1;
       end
     end
   end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_ahead_q <= '0;
+      for (int unsigned f = 0; f < NumFlow; f++) asking_age_q[f] <= '0;
     end else begin
-      for (int unsigned f = 0; f < NumFunc; f++) begin
-        if (!asking_func[f] || (take_turn && !take_hold && turn_func_q == func_t'(f))) begin
-          started_ahead_q[f] <= '0;
-        end else if (shared_start && p3_q.func != func_t'(f)) begin
-          started_ahead_q[f][p3_q.func] <= 1'b1;
-        end
+      for (int unsigned f = 0; f < NumFlow; f++) begin
+        if (!asking_flow[f]) asking_age_q[f] <= '0;
+        else if (asking_age_q[f] != '1) asking_age_q[f] <= asking_age_q[f] + 1'b1;
       end
     end
   end
-  `BSP_ASSERT(LookupTurnBound, !turn_overrun)
+  `BSP_ASSERT(LookupTurnOrder, !turn_out_of_order)
 
   // Fills name the set of their leaf through the group base
   set_t fill_set;

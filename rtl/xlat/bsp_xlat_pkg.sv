@@ -21,6 +21,13 @@ package bsp_xlat_pkg;
   localparam int unsigned FillAhead = 3;
   localparam int unsigned RegionW = PageW - LevelIndexW;
 
+  // Walk tags. A walk moves its flow's tag up by WalkUnit over the weight, and 3,360 divides
+  // exactly by every weight from 1 to 8. Live tags stay well within 2**(WalkTagW-1) of each other
+  // because tags far behind the virtual time are pulled up to it.
+  localparam int unsigned WalkUnit = 3360;
+  localparam int unsigned WalkLeadW = $clog2(WalkUnit + 1);
+  localparam int unsigned WalkTagW = 21;
+
   // Set bits flipped by each function bit, one SetW-bit column per bit, chosen by
   // scripts/leaf_set_spread.py. Functions whose pages lie at the same address, or at addresses
   // that step by a power of two from one function to the next, then get distinct sets.
@@ -35,6 +42,8 @@ package bsp_xlat_pkg;
   typedef logic [CapW-1:0] cap_t;
   typedef logic [LookupSlotW-1:0] lookup_slot_t;
   typedef logic [NumWalker-1:0] walker_mask_t;
+  typedef logic [WeightW-1:0] weight_t;
+  typedef logic [WalkTagW-1:0] walk_tag_t;
 
   // Per-function translation control (MfXlatCtrl)
   typedef struct packed {
@@ -188,6 +197,18 @@ package bsp_xlat_pkg;
     overlap = high >= scope.first[PageW-1:LevelIndexW] && low <= scope.last[PageW-1:LevelIndexW];
     return scope.mask[func] && (!scope.range || overlap);
   endfunction
+
+  // Walk tag step of every weight, rounded; a weight of 0 counts as 1
+  function automatic logic [(1<<WeightW)-1:0][WalkLeadW-1:0] walk_steps();
+    logic [(1<<WeightW)-1:0][WalkLeadW-1:0] steps;
+    for (int unsigned weight = 0; weight < (1 << WeightW); weight++) begin
+      int unsigned divisor = weight == 0 ? 1 : weight;
+      steps[weight] = WalkLeadW'((WalkUnit + divisor / 2) / divisor);
+    end
+    return steps;
+  endfunction
+
+  localparam logic [(1<<WeightW)-1:0][WalkLeadW-1:0] WalkStep = walk_steps();
 
   // Pick the first set bit at or after start, wrapping
   function automatic logic [GroupEntries-1:0] pick_rotated(logic [GroupEntries-1:0] bits,

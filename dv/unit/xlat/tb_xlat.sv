@@ -27,6 +27,7 @@ module tb_xlat;
   logic   inv_event;
   logic   fault_valid;
   fault_t fault;
+  bsp_xlat_pkg::weight_t [NumFunc-1:0] weight = '{default: 8'd1};
 
   bsp_xlat dut (
       .clk_i           (clk),
@@ -38,6 +39,7 @@ module tb_xlat;
       .reg_rsp_o       (reg_rsp),
       .func_enabled_i  ('1),
       .func_teardown_i ('0),
+      .weight_i        (weight),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_i           (req),
@@ -370,37 +372,42 @@ module tb_xlat;
     if (rst_n && dut.u_lookup.u_leaf.fill_i) leaf_fills++;
   end
 
-  // Time each function's wait for a walker turn, and count the walks of other functions that
-  // start meanwhile, which must be at most one each
+  // Time each flow's wait for a walker turn, and count the walks of other flows that start
+  // meanwhile. A flow is a function's reads or its writes. Flow g may start at most
+  // step(f) / step(g) + 1 of them, where step is the walk tag step of the function's weight.
+  localparam int NumFlow = 2 * NumFunc;
+
   int turn_waits = 0;
   int turn_wait_longest = 0;
   int turn_ahead_most = 0;
-  int asking_since[NumFunc];
-  int walks_ahead[NumFunc][NumFunc];
+  int asking_since[NumFlow];
+  int walks_ahead[NumFlow][NumFlow];
 
-  initial for (int f = 0; f < NumFunc; f++) asking_since[f] = -1;
+  initial for (int f = 0; f < NumFlow; f++) asking_since[f] = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
       int served;
-      served = (dut.u_lookup.take_turn && !dut.u_lookup.take_hold) ? int'(dut.u_lookup.turn_func_q)
+      served = (dut.u_lookup.take_turn && !dut.u_lookup.take_hold) ? int'(dut.u_lookup.turn_flow_q)
                                                                    : -1;
-      for (int f = 0; f < NumFunc; f++) begin
-        if (!dut.u_lookup.asking_func[f]) begin
+      for (int f = 0; f < NumFlow; f++) begin
+        if (!dut.u_lookup.asking_flow[f]) begin
           asking_since[f] = -1;
           continue;
         end
         if (asking_since[f] < 0) begin
           asking_since[f] = cycle;
-          for (int g = 0; g < NumFunc; g++) walks_ahead[f][g] = 0;
+          for (int g = 0; g < NumFlow; g++) walks_ahead[f][g] = 0;
         end
-        if (dut.u_lookup.shared_start && int'(dut.u_lookup.p3_q.func) != f) begin
-          int g;
-          g = int'(dut.u_lookup.p3_q.func);
+        if (dut.u_lookup.charge && int'(dut.u_lookup.p3_flow) != f) begin
+          int g, bound;
+          g = int'(dut.u_lookup.p3_flow);
+          bound = int'(bsp_xlat_pkg::WalkStep[weight[f%NumFunc]])
+                / int'(bsp_xlat_pkg::WalkStep[weight[g%NumFunc]]) + 1;
           walks_ahead[f][g]++;
           if (walks_ahead[f][g] > turn_ahead_most) turn_ahead_most = walks_ahead[f][g];
-          if (walks_ahead[f][g] > 1)
-            fail($sformatf("function %0d started %0d walks while function %0d waited", g,
+          if (walks_ahead[f][g] > bound)
+            fail($sformatf("flow %0d started %0d walks while flow %0d waited", g,
                            walks_ahead[f][g], f));
         end
         if (served == f) begin
@@ -408,7 +415,7 @@ module tb_xlat;
           if (cycle - asking_since[f] > turn_wait_longest)
             turn_wait_longest = cycle - asking_since[f];
           asking_since[f] = cycle;
-          for (int g = 0; g < NumFunc; g++) walks_ahead[f][g] = 0;
+          for (int g = 0; g < NumFlow; g++) walks_ahead[f][g] = 0;
         end
       end
     end
@@ -934,7 +941,7 @@ module tb_xlat;
     return total;
   endfunction
 
-  // Cached lookups and slot rounds while misses of another function hold every slot
+  // Cached lookups and owed slots while misses of another function hold every slot
   localparam logic [63:0] RegionBusy = 64'h0000_0003_4000_0000;
 
   function automatic int slots_held();
@@ -977,7 +984,7 @@ module tb_xlat;
     repeat (300) @(negedge clk);
     auto_retry = 1'b1;
 
-    // Miss twice on function 7, the second time after it was given a slot in the round
+    // Miss twice on function 7, the second time after it was given an owed slot
     for (int g = 0; g < 2; g++) begin
       start = cycle;
       lookup(0, 7, RegionBusy + (64'(8 * g) << 12), 0, got);
@@ -1483,11 +1490,109 @@ module tb_xlat;
              walk_count - reads_before, real'(walk_count - reads_before) / real'(streams * pages));
     $display("  %0d walks, %0d of them from a cached bottom table", walk_starts - starts_before,
              bottom_starts - bottom_before);
-    $display("  %0d walker turns, longest wait %0d cycles, at most %0d walk of one other function",
+    $display("  %0d walker turns, longest wait %0d cycles, at most %0d walks of one other flow",
              turn_waits, turn_wait_longest, turn_ahead_most);
     if (turn_waits == 0) fail("no function waited for a walker turn");
     walk_latency_min = saved_min;
     walk_latency_max = saved_max;
+  endtask
+
+  // Misses of sixteen functions with weights 1 to 8, two copies each, on blocks 16 KiB apart so
+  // every lookup needs a walk of its own. The shared walkers are saturated, and each function's
+  // walks must follow its weight.
+  localparam logic [63:0] RegionWeighted = 64'h0000_0003_0000_0000;
+  localparam int WeightedWarmup = 20_000;
+  localparam int WeightedSpan = 120_000;
+  localparam real WeightedTolerance = 0.15;
+
+  bit weighted_counting = 1'b0;
+  int weighted_walks[NumFunc];
+
+  always @(posedge clk) begin
+    if (rst_n && weighted_counting && dut.u_lookup.charge)
+      weighted_walks[dut.u_lookup.p3_q.func]++;
+  end
+
+  task automatic test_weighted_turns();
+    int first_func = 16;
+    int funcs = 16;
+    int pages = 128;
+    int weight_sum = 0;
+    int total = 0;
+    int finished = 0;
+    bit stop = 1'b0;
+    int saved_min, saved_max;
+    real worst = 0.0;
+    int worst_func = 0;
+    for (int f = first_func; f < first_func + funcs; f++) begin
+      weight[f] = 8'(1 + f % 8);
+      weight_sum += 1 + f % 8;
+      set_root(f, new_table());
+      for (int p = 0; p < 2 * pages; p++) begin
+        map(f, RegionWeighted + (64'(4 * p) << 12), 0, (40'(f) << 20) | 40'(p), 1, 1);
+      end
+    end
+    for (int f = 0; f < NumFunc; f++) weighted_walks[f] = 0;
+    saved_min = walk_latency_min;
+    saved_max = walk_latency_max;
+    walk_latency_min = 600;
+    walk_latency_max = 600;
+    turn_waits = 0;
+    turn_wait_longest = 0;
+    turn_ahead_most = 0;
+
+    // Run every copy until the span is over
+    for (int f = first_func; f < first_func + funcs; f++) begin
+      for (int half = 0; half < 2; half++) begin
+        fork
+          automatic int func = f;
+          automatic int client = half;
+          begin
+            for (int p = client * pages; p < (client + 1) * pages && !stop; p++) begin
+              xlat_rsp_t got;
+              lookup(client, func, RegionWeighted + (64'(4 * p) << 12), client == 1, got);
+              if (got.fault != XF_NONE) fail($sformatf("copy f%0d page %0d faulted", func, p));
+              repeat ($urandom_range(200)) @(negedge clk);
+            end
+            finished++;
+          end
+        join_none
+      end
+    end
+    repeat (WeightedWarmup) @(negedge clk);
+    weighted_counting = 1'b1;
+    repeat (WeightedSpan) @(negedge clk);
+    weighted_counting = 1'b0;
+    stop = 1'b1;
+    while (finished < 2 * funcs) @(negedge clk);
+
+    // Compare each function's walks with its weighted share
+    for (int f = first_func; f < first_func + funcs; f++) total += weighted_walks[f];
+    for (int w = 1; w <= 8; w++) begin
+      real sum = 0.0;
+      for (int f = first_func; f < first_func + funcs; f++) begin
+        real ratio;
+        if (1 + f % 8 != w) continue;
+        ratio = real'(weighted_walks[f]) * real'(weight_sum) / (real'(total) * real'(w));
+        sum += ratio;
+        if ((ratio > 1.0 ? ratio - 1.0 : 1.0 - ratio) > worst) begin
+          worst = ratio > 1.0 ? ratio - 1.0 : 1.0 - ratio;
+          worst_func = f;
+        end
+      end
+      $display("  weight %0d: %0.3f of the weighted share of walks on average", w,
+               sum / real'(funcs / 8));
+    end
+    $display("  %0d walks in %0d cycles, worst f%0d at %0.1f%% off its share", total,
+             WeightedSpan, worst_func, 100.0 * worst);
+    $display("  %0d walker turns, longest wait %0d cycles, at most %0d walks of one other flow",
+             turn_waits, turn_wait_longest, turn_ahead_most);
+    if (worst > WeightedTolerance)
+      fail($sformatf("f%0d is %0.1f%% off its share of walks", worst_func, 100.0 * worst));
+    for (int f = first_func; f < first_func + funcs; f++) weight[f] = 8'd1;
+    walk_latency_min = saved_min;
+    walk_latency_max = saved_max;
+    wait_idle();
   endtask
 
   // Layouts a power of two apart, with every function on six pages of its own window
@@ -1652,6 +1757,10 @@ module tb_xlat;
     $display("xlat: sets of strided layouts");
     test_stride_sets();
     finish_test("stride_sets");
+
+    $display("xlat: walker turns by weight");
+    test_weighted_turns();
+    finish_test("weighted_turns");
 
     if (fault_events != fault_responses) begin
       $display("FAIL fault_events: %0d events for %0d faulting responses", fault_events,
