@@ -1369,11 +1369,11 @@ Queue halt and restart
 
 A halted queue shows HALTED with ERROR holding the status. QR_HEAD points after the failing descriptor when its record was written, and at it when the record itself could not be written (translation fault or gate drop), so a restart runs that descriptor again. The queue starts no new fetch. A fetch already started may still reach RQ, and its descriptors are discarded. Descriptors fetched after the failing one are discarded without records. Those that copy in the failing descriptor's direction issue no new request once the failure is known, like the failing descriptor itself, and those of the other direction issue none once the queue has halted. Requests already queued for RQ may still be sent. Each discarded descriptor keeps its place until its requests in flight have finished, and BUSY shows that. A doorbell to a halted queue is still taken.
 
-To restart, write RESTART. If BUSY is set, the restart waits and takes effect when BUSY clears. It then clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
+To restart, write RESTART. If BUSY is clear, the restart takes effect when the write is applied. If BUSY is set, the restart waits and takes effect in the cycle that BUSY clears, so a halted queue never reads BUSY clear while a restart waits. The restart clears HALTED and ERROR and fetching resumes at QR_HEAD, so the discarded descriptors run again. A restart of a queue that is not halted does nothing. The record phase follows the ring position as before.
 
 Bus-master clear halts every enabled queue of the function with ERROR ST_GATE_DROP and one FK_QUEUE_HALT each. Its records cannot be written, so QR_HEAD stays after the last descriptor that got one.
 
-A queue that is already halted when bus mastering is cleared keeps its ERROR and logs no FK_QUEUE_HALT. A restart that is still waiting for BUSY at that moment is cancelled, and so is a RESTART written in the same cycle, so the queue stays halted with its earlier ERROR. You restart such a queue once bus mastering is set again.
+A queue that is already halted when bus mastering is cleared keeps its ERROR and logs no FK_QUEUE_HALT. This holds for a queue halted by an earlier clear too, so it keeps ST_GATE_DROP. A restart that has taken effect counts as a running queue. A RESTART accepted at or before the rising edge that registers the clear is applied before it (see Function teardown), so with BUSY clear the queue is halted again with ST_GATE_DROP and one FK_QUEUE_HALT. A restart that is still waiting for BUSY when the clear takes effect is cancelled, and the queue stays halted with its earlier ERROR. You restart such a queue once bus mastering is set again.
 
 MSI-X
 =====

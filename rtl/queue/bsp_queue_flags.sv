@@ -27,6 +27,7 @@ module bsp_queue_flags
     input logic       ctrl_enable_i,
     input logic [3:0] ctrl_log2_i,
     input logic       ctrl_restart_i,
+    input logic       restart_apply_i,
     input logic       enable_rise_i,
     input logic       size_fault_i,
     input logic       fetch_started_i,
@@ -51,12 +52,7 @@ module bsp_queue_flags
 
     // Halt faults of a bus-master clear
     output logic bme_emit_o,
-    output qid_t bme_qid_o,
-
-    // Restarts that can run
-    output logic restart_valid_o,
-    output qid_t restart_qid_o,
-    input  logic restart_grant_i
+    output qid_t bme_qid_o
 );
 
   typedef struct packed {
@@ -89,14 +85,6 @@ module bsp_queue_flags
   logic bme_hit;
   logic [QueueW-1:0] bme_index;
 
-  // Restart scan
-  logic [FuncW-1:0] scan_func_q;
-  logic restart_valid_q;
-  qid_t restart_qid_q;
-  logic [QueuesPerFunc-1:0] scan_ready;
-  logic scan_hit;
-  logic [QueueW-1:0] scan_index;
-
   // Watch bus mastering fall
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bme_q <= '0;
@@ -121,38 +109,6 @@ module bsp_queue_flags
     if (!rst_ni) bme_scan_q <= '0;
     else if (!bme_hit) bme_scan_q <= bme_scan_q + 1'b1;
   end
-
-  // Scan one function per cycle for restarts that can run
-  always_comb begin
-    scan_ready = '0;
-    for (int q = 0; q < QueuesPerFunc; q++) begin
-      scan_ready[q] = restart_q[qid(func_t'(scan_func_q), queue_t'(q))] &&
-          !nonempty_q[qid(func_t'(scan_func_q), queue_t'(q))] &&
-          !fetching_q[qid(func_t'(scan_func_q), queue_t'(q))];
-    end
-    scan_hit   = |scan_ready;
-    scan_index = '0;
-    for (int q = QueuesPerFunc - 1; q >= 0; q--) begin
-      if (scan_ready[q]) scan_index = QueueW'(q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_func_q <= '0;
-      restart_valid_q <= 1'b0;
-      restart_qid_q <= '0;
-    end else if (restart_valid_q) begin
-      if (restart_grant_i) restart_valid_q <= 1'b0;
-    end else begin
-      restart_valid_q <= scan_hit;
-      restart_qid_q <= qid(func_t'(scan_func_q), queue_t'(scan_index));
-      scan_func_q <= scan_func_q + 1'b1;
-    end
-  end
-
-  assign restart_valid_o = restart_valid_q;
-  assign restart_qid_o   = restart_qid_q;
 
   // Remember last cycle's doorbell
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,7 +135,7 @@ module bsp_queue_flags
   endfunction
 
   logic [NumQueue-1:0] bell_hit, op_hit, emit_hit;
-  logic op_reg, op_fetch, op_link, op_ret, op_restart;
+  logic op_reg, op_fetch, op_link, op_ret;
   logic reg_rise, fetch_clear;
 
   assign bell_hit = decode(bell_qid_i);
@@ -192,7 +148,6 @@ module bsp_queue_flags
     op_fetch = op_valid_i && op_i == QOP_FETCH;
     op_link = op_valid_i && op_i == QOP_LINK;
     op_ret = op_valid_i && op_i == QOP_RET;
-    op_restart = op_valid_i && !(op_i inside {QOP_REG, QOP_FETCH, QOP_LINK, QOP_RET}) && op_write_i;
     reg_rise = op_reg && enable_rise_i;
     fetch_clear = op_fetch && fetch_all_i && !(bell_q && bell_qid_q == op_qid_i)
                   && !(bell_apply_i && bell_qid_i == op_qid_i);
@@ -202,76 +157,82 @@ module bsp_queue_flags
   for (genvar q = 0; q < NumQueue; q++) begin : g_queue
     localparam int unsigned Func = q / QueuesPerFunc;
 
-    queue_flags_t flags_q;
-    logic stays_halted;
+    queue_flags_t flags_q, flags_d;
 
-    assign stays_halted = flags_q.halted && !(op_restart && op_hit[q]);
+    always_comb begin
+      flags_d = flags_q;
+
+      // Doorbell and state write
+      if (bell_apply_i && bell_hit[q]) begin
+        flags_d.tail_valid = 1'b1;
+        flags_d.pending = 1'b1;
+      end
+      if (op_write_i && op_hit[q]) flags_d.valid = 1'b1;
+
+      // Control register write, both rings start over on a rising enable
+      if (op_reg && op_hit[q]) begin
+        flags_d.enable = ctrl_enable_i;
+        flags_d.log2 = ctrl_log2_i;
+        if (ctrl_restart_i && flags_q.halted) flags_d.restart = 1'b1;
+        if (reg_rise) begin
+          flags_d.tail_valid = 1'b0;
+          flags_d.pending = 1'b0;
+          flags_d.halted = size_fault_i;
+          flags_d.stopped = 1'b0;
+          flags_d.restart = 1'b0;
+          flags_d.bme_halt = 1'b0;
+          flags_d.bme_fault = 1'b0;
+        end
+      end
+
+      // Fetch, link and return
+      if (op_fetch && op_hit[q]) begin
+        if (fetch_started_i) flags_d.fetching = 1'b1;
+        if (fetch_clear) flags_d.pending = 1'b0;
+      end
+      if (op_link && op_hit[q]) begin
+        flags_d.fetching = 1'b0;
+        if (link_has_slot_i) flags_d.nonempty = 1'b1;
+        if (link_stop_i) flags_d.stopped = 1'b1;
+      end
+      if (op_ret && op_hit[q]) begin
+        if (halt_fault_i) flags_d.halted = 1'b1;
+        if (clear_nonempty_i) flags_d.nonempty = 1'b0;
+      end
+
+      // Restart at the write, or at the operation that leaves the queue idle
+      if (restart_apply_i && op_hit[q]) begin
+        flags_d.halted = 1'b0;
+        flags_d.stopped = 1'b0;
+        flags_d.restart = 1'b0;
+        flags_d.bme_halt = 1'b0;
+        flags_d.pending = 1'b1;
+      end
+
+      // Halt the queue if it runs when its function loses bus mastering, judged after this
+      // cycle's operation so that a restart or enable applied now counts. A halted queue keeps its
+      // ERROR, and a restart still waiting for BUSY is cancelled.
+      if (bme_fall[Func] && flags_d.enable && !flags_d.halted) begin
+        flags_d.halted = 1'b1;
+        flags_d.bme_halt = 1'b1;
+        flags_d.bme_fault = 1'b1;
+      end
+      if (bme_fall[Func]) flags_d.restart = 1'b0;
+      if (bme_emit_o && emit_hit[q]) flags_d.bme_fault = 1'b0;
+
+      // Empty the slot list when the function's slots are released
+      if (func_release_i[Func]) begin
+        flags_d.nonempty = 1'b0;
+        flags_d.restart = 1'b0;
+      end
+
+      // Clear the queue when its function is scrubbed
+      if (func_scrub_i[Func]) flags_d = FlagsReset;
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        flags_q <= FlagsReset;
-      end else begin
-        // Doorbell and state write
-        if (bell_apply_i && bell_hit[q]) begin
-          flags_q.tail_valid <= 1'b1;
-          flags_q.pending <= 1'b1;
-        end
-        if (op_write_i && op_hit[q]) flags_q.valid <= 1'b1;
-
-        // Control register write, both rings start over on a rising enable
-        if (op_reg && op_hit[q]) begin
-          flags_q.enable <= ctrl_enable_i;
-          flags_q.log2 <= ctrl_log2_i;
-          if (ctrl_restart_i && flags_q.halted) flags_q.restart <= 1'b1;
-          if (reg_rise) begin
-            flags_q.tail_valid <= 1'b0;
-            flags_q.pending <= 1'b0;
-            flags_q.halted <= size_fault_i;
-            flags_q.stopped <= 1'b0;
-            flags_q.restart <= 1'b0;
-            flags_q.bme_halt <= 1'b0;
-            flags_q.bme_fault <= 1'b0;
-          end
-        end
-
-        // Fetch, link and return
-        if (op_fetch && op_hit[q]) begin
-          if (fetch_started_i) flags_q.fetching <= 1'b1;
-          if (fetch_clear) flags_q.pending <= 1'b0;
-        end
-        if (op_link && op_hit[q]) begin
-          flags_q.fetching <= 1'b0;
-          if (link_has_slot_i) flags_q.nonempty <= 1'b1;
-          if (link_stop_i) flags_q.stopped <= 1'b1;
-        end
-        if (op_ret && op_hit[q]) begin
-          if (halt_fault_i) flags_q.halted <= 1'b1;
-          if (clear_nonempty_i) flags_q.nonempty <= 1'b0;
-        end
-        if (op_restart && op_hit[q]) begin
-          flags_q.halted <= 1'b0;
-          flags_q.stopped <= 1'b0;
-          flags_q.restart <= 1'b0;
-          flags_q.bme_halt <= 1'b0;
-          flags_q.pending <= 1'b1;
-        end
-
-        // Halt the queue if enabled when its function loses bus mastering. A restart still
-        // waiting for BUSY is cancelled, and one applied in this cycle counts as a running queue.
-        if (bme_fall[Func]) begin
-          flags_q.halted <= flags_q.halted || flags_q.enable;
-          flags_q.bme_halt <= flags_q.enable && !stays_halted;
-          flags_q.bme_fault <= flags_q.enable && !stays_halted;
-          flags_q.restart <= 1'b0;
-        end
-        if (bme_emit_o && emit_hit[q]) flags_q.bme_fault <= 1'b0;
-
-        // Empty the slot list when the function's slots are released
-        if (func_release_i[Func]) flags_q.nonempty <= 1'b0;
-
-        // Clear the queue when its function is scrubbed
-        if (func_scrub_i[Func]) flags_q <= FlagsReset;
-      end
+      if (!rst_ni) flags_q <= FlagsReset;
+      else flags_q <= flags_d;
     end
 
     assign valid_q[q] = flags_q.valid;
@@ -303,12 +264,16 @@ module bsp_queue_flags
 `ifndef SYNTHESIS
   `BSP_ASSERT(FlagsFetchOnlyWhenIdle,
               op_valid_i && op_i == QOP_FETCH && fetch_started_i |-> !fetching_q[op_qid_i])
-  `BSP_ASSERT_STABLE(FlagsRestartHeld, restart_valid_q, restart_grant_i, restart_qid_q)
+  `BSP_ASSERT(FlagsRestartOnHalted, restart_apply_i |-> halted_q[op_qid_i])
 
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
     `BSP_ASSERT(FlagsBmeCancelsRestart,
                 bme_fall[f] |=> restart_q[f*QueuesPerFunc+:QueuesPerFunc] == '0)
   end
+
+  `BSP_ASSERT(FlagsRestartWaitsForBusy,
+              (restart_q & ~(halted_q & (nonempty_q | fetching_q))) == '0)
+  `BSP_ASSERT(FlagsGateDropHalted, (bme_halt_q & ~halted_q) == '0)
 `endif
 
 endmodule

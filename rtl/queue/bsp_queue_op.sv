@@ -55,7 +55,8 @@ module bsp_queue_op
     output slot_t                        set_first_slot_o,
     output logic                         set_linked_o,
     output slot_t                        set_linked_slot_o,
-    output logic                         clear_nonempty_o
+    output logic                         clear_nonempty_o,
+    output logic                         restart_apply_o
 );
 
   localparam int unsigned HeldW = SlotCountW + 1;
@@ -111,6 +112,7 @@ module bsp_queue_op
     set_linked_o = 1'b0;
     set_linked_slot_o = '0;
     clear_nonempty_o = 1'b0;
+    restart_apply_o = 1'b0;
 
     if (valid_i) begin
       unique case (op_i)
@@ -141,6 +143,8 @@ module bsp_queue_op
               2'd1: state_o.cpl_base = merged_o[63:8];
               2'd2: begin
                 state_o.vector = merged_o[QcVectorLsb+:MsixVecW];
+                restart_apply_o = reg_wstrb_i[2] && reg_wdata_i[QcRestartBit] && halted_i &&
+                    !nonempty_i && !fetching_i && !enable_rise_o;
                 if (enable_rise_o) begin
                   state_o.head  = '0;
                   state_o.fetch = '0;
@@ -165,6 +169,7 @@ module bsp_queue_op
         end
 
         QOP_LINK: begin
+          restart_apply_o = restart_i && !link_has_slot_i && !nonempty_i;
           if (link_has_slot_i) begin
             write_o = 1'b1;
             state_o.last_slot = link_last_i;
@@ -196,18 +201,18 @@ module bsp_queue_op
               set_first_slot_o = ret_next_i;
             end else begin
               clear_nonempty_o = 1'b1;
+              restart_apply_o  = restart_i && !fetching_i;
             end
           end
         end
-
-        default: begin
-          if (restart_i && !nonempty_i && !fetching_i) begin
-            write_o = 1'b1;
-            state_o.fetch = state_i.head;
-            state_o.code = ST_OK;
-          end
-        end
       endcase
+
+      // Restart from the head once the queue is idle
+      if (restart_apply_o) begin
+        write_o = 1'b1;
+        state_o.fetch = state_o.head;
+        state_o.code = ST_OK;
+      end
     end
   end
 
@@ -216,6 +221,8 @@ module bsp_queue_op
       QueueOpHeldBound,
       valid_i && op_i == QOP_FETCH |-> (RingIndexW'(state_i.fetch - state_i.head) & mask) < RingIndexW'(2 ** HeldW))
   `BSP_ASSERT(QueueOpOneListUpdate, !(set_first_o && set_linked_o))
+  `BSP_ASSERT(QueueOpHaltedHasError, valid_i && halted_i && !bme_halt_i |-> state_i.code != ST_OK)
+  `BSP_ASSERT(QueueOpHaltFaultHasError, halt_fault_o |-> ret_code_i != ST_OK)
   `BSP_ASSERT(QueueOpFetchInRing,
               valid_i && op_i == QOP_FETCH |-> RingIndexW'(fetch_count_o) <= fetch_ahead_o)
   `BSP_ASSERT(QueueOpFetchCap, valid_i && op_i == QOP_FETCH |-> fetch_count_o <= fetch_cap_i)

@@ -36,12 +36,11 @@ package bsp_queue_pkg;
   localparam qstate_t QstateReset = '{phase: 1'b1, default: '0};
 
   // Operations of the queue engine on the state SRAM
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     QOP_REG,
     QOP_FETCH,
     QOP_LINK,
-    QOP_RET,
-    QOP_RESTART
+    QOP_RET
   } qop_e;
 
   // Fetch issued by the queue engine

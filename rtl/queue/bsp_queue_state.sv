@@ -130,9 +130,7 @@ module bsp_queue_state
   qid_t pick_qid;
   logic [NumQueue-1:0] eligible, active;
   func_mask_t func_ok, func_held, func_ready, work_q;
-  logic fetch_grant, restart_grant;
-  logic restart_valid;
-  qid_t restart_qid;
+  logic fetch_grant;
 
   // Memories
   qstate_t sram_rdata, st, st_new;
@@ -154,7 +152,7 @@ module bsp_queue_state
   ring_index_t fetch_ahead;
   logic size_fault, halt_fault;
   logic op_halt;
-  logic set_first, clear_nonempty;
+  logic set_first, clear_nonempty, restart_apply;
   slot_t set_first_slot;
   logic  set_linked;
   slot_t set_linked_slot;
@@ -276,7 +274,6 @@ module bsp_queue_state
     link_ready_o = 1'b0;
     ret_ready_o = 1'b0;
     fetch_grant = 1'b0;
-    restart_grant = 1'b0;
     if (!b_valid_q) begin
       if (reg_state_q == RS_DECODE && reg_is_queue) begin
         a_fire = 1'b1;
@@ -297,11 +294,6 @@ module bsp_queue_state
         a_op = QOP_FETCH;
         a_qid = pick_qid;
         fetch_grant = 1'b1;
-      end else if (restart_valid) begin
-        a_fire = 1'b1;
-        a_op = QOP_RESTART;
-        a_qid = restart_qid;
-        restart_grant = 1'b1;
       end
     end
   end
@@ -434,7 +426,8 @@ module bsp_queue_state
       .set_first_slot_o (set_first_slot),
       .set_linked_o     (set_linked),
       .set_linked_slot_o(set_linked_slot),
-      .clear_nonempty_o (clear_nonempty)
+      .clear_nonempty_o (clear_nonempty),
+      .restart_apply_o  (restart_apply)
   );
 
   // Hold a bus-master clear back from the flags while register writes taken before it are still
@@ -475,6 +468,7 @@ module bsp_queue_state
       .ctrl_enable_i   (b_merged[QcEnableBit]),
       .ctrl_log2_i     (b_merged[QcLog2SizeLsb+:4]),
       .ctrl_restart_i  (reg_q.wstrb[2] && reg_q.wdata[QcRestartBit]),
+      .restart_apply_i (restart_apply),
       .enable_rise_i   (enable_rise),
       .size_fault_i    (size_fault),
       .fetch_started_i (fetch_count != '0),
@@ -495,10 +489,7 @@ module bsp_queue_state
       .bme_halt_o      (bme_halt),
       .log2_o          (log2),
       .bme_emit_o      (bme_emit),
-      .bme_qid_o       (bme_qid),
-      .restart_valid_o (restart_valid),
-      .restart_qid_o   (restart_qid),
-      .restart_grant_i (restart_grant)
+      .bme_qid_o       (bme_qid)
   );
 
   // Update the slot list flops, later rules win
