@@ -907,8 +907,9 @@ package bsp_ref_pkg;
       state.log2_size = int'(value[QcLog2SizeLsb+:4]);
       state.vector = int'(value[QcVectorLsb+:MsixVecW]);
 
-      // Enabling starts both rings at position 0 and phase 1
-      if (enable && !state.enabled && mixed_mode) mixed_drop_stale(state);
+      // Enabling starts both rings at position 0 and phase 1, and no record left over from the
+      // queue's earlier run can arrive after that
+      if (enable && !state.enabled) drop_stale_records(state);
       if (enable && !state.enabled) begin
         state.head = 0;
         state.fetch = 0;
@@ -1495,7 +1496,7 @@ package bsp_ref_pkg;
 
     function int check_msi(int func, longint unsigned addr, int unsigned data);
       bit early = 0;
-      if (mixed_mode && mixed_match_msi(func, addr, data)) return 0;
+      if (match_required_msi(func, addr, data)) return 0;
       for (int v = 0; v < MsixVectors; v++) begin
         foreach (msi_exp[func][v][m]) begin
           ref_msi msi = msi_exp[func][v][m];
@@ -1702,7 +1703,7 @@ package bsp_ref_pkg;
     endfunction
 
     // Records that teardown left optional can no longer arrive once the queue is enabled again
-    protected function void mixed_drop_stale(ref_queue state);
+    protected function void drop_stale_records(ref_queue state);
       ref_record keep[$];
       foreach (state.records[r])
         if (state.records[r].required && !state.records[r].arrived) keep.push_back(state.records[r]);
@@ -1720,8 +1721,9 @@ package bsp_ref_pkg;
       state.wrap = state.retired_wrap;
     endfunction
 
-    // A message that an optional and a required expectation both fit goes to the required one
-    protected function bit mixed_match_msi(int func, longint unsigned addr, int unsigned data);
+    // Messages of one vector look alike, so a message that an optional and a required expectation
+    // both fit goes to the required one
+    protected function bit match_required_msi(int func, longint unsigned addr, int unsigned data);
       for (int v = 0; v < MsixVectors; v++) begin
         foreach (msi_exp[func][v][m]) begin
           ref_msi msi = msi_exp[func][v][m];

@@ -1411,5 +1411,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_tenants.sv"
 `include "dv/tests/bsp_tests_invev.sv"
 `include "dv/tests/bsp_tests_vfrm.sv"
+`include "dv/tests/bsp_tests_tdrace.sv"
 
 endmodule
