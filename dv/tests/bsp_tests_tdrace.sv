@@ -404,6 +404,37 @@
     flr_final();
   endtask
 
+  // NumVFs drops below the top eight VFs, and each gets an FLR 0 to 600 cycles later while its
+  // removal drains
+  task automatic test_flr_during_vf_removal();
+    set_budget(2_000_000);
+    init_dut();
+    flr_watch_on();
+    tdrace_start(TdraceKept + 1, TdraceVfs);
+    tdrace_pending = TdraceTargets + 1;
+    fork
+      later_removal(TdraceKept + 1, 0);
+    join_none
+    for (int i = 0; i < TdraceTargets; i++) begin
+      automatic int func = TdraceKept + 1 + i;
+      automatic int delay = tdrace_delay(i);
+      fork
+        later_teardown(func, delay, 1);
+      join_none
+    end
+    while (tdrace_pending > 0) wait_cycles(1);
+
+    // A VF that is not enabled still gets its FLR done
+    for (int f = TdraceKept + 1; f <= TdraceVfs; f++) flr_check(f);
+    wait_targets_quiet(TdraceKept + 1, TdraceVfs);
+    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
+    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
+    wait_cycles(16);
+    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
+    check_all();
+    flr_final();
+  endtask
+
   // Pop the fault log until told to stop
   task automatic tdrace_pop_log();
     bit valid;
@@ -924,11 +955,6 @@
   // PF FLR while the bus-master clears of eight VFs drain
   task automatic test_pf_flr_during_bme_clear();
     int last = TdraceFirst + TdraceTargets - 1;
-    longint unsigned request_at;
-    longint unsigned latest = 0;
-    longint unsigned from;
-    longint unsigned stop;
-    longint late;
     set_budget(2_000_000);
     init_dut();
     flr_watch_on();
@@ -943,10 +969,41 @@
     wait_cycles(20);
     tb_note("PF FLR with every enable cleared");
     bsp_tb_top.u_sb.flr_pf_clear_all();
-    request_at = bsp_tb_top.u_sb.flr_request_log[0][0];
+    pf_flr_check("pf_during_bme_clear");
+    pf_flr_recover(TdraceFirst, last);
+  endtask
 
-    // One FLR done within the bound from the last completion of any function
-    stop = cycle + 20_000;
+  // FLRs of eight VFs 0 to 600 cycles before a PF FLR, each answered by an FLR done of its own
+  task automatic test_pf_flr_during_vf_flr();
+    int last = TdraceFirst + TdraceTargets - 1;
+    set_budget(2_000_000);
+    init_dut();
+    flr_watch_on();
+    tdrace_start(TdraceFirst, last);
+    tdrace_pending = TdraceTargets;
+    for (int i = 0; i < TdraceTargets; i++) begin
+      automatic int func = TdraceFirst + i;
+      automatic int delay = tdrace_delay(i);
+      fork
+        later_teardown(func, TdraceSpread - delay, 1);
+      join_none
+    end
+    wait_cycles(TdraceSpread);
+    tb_note("PF FLR with every enable cleared");
+    bsp_tb_top.u_sb.flr_pf_clear_all();
+    while (tdrace_pending > 0) wait_cycles(1);
+    for (int f = TdraceFirst; f <= last; f++) flr_check(f, 20_000);
+    pf_flr_check("pf_during_vf_flr");
+    pf_flr_recover(TdraceFirst, last);
+  endtask
+
+  // One PF FLR done within the bound from the last completion of any function
+  task automatic pf_flr_check(input string label);
+    longint unsigned request_at = bsp_tb_top.u_sb.flr_request_log[0][0];
+    longint unsigned latest = 0;
+    longint unsigned from;
+    longint unsigned stop = cycle + 20_000;
+    longint late;
     while (bsp_tb_top.u_sb.flr_done_count(0) == 0 && cycle < stop) begin
       latest = last_completion_any();
       wait_cycles(1);
@@ -955,17 +1012,20 @@
       tb_error("no PF FLR done 20,000 cycles after the request");
       return;
     end
+    if (last_completion_any() > latest) latest = last_completion_any();
     from = (latest > request_at) ? latest : request_at;
     late = longint'(bsp_tb_top.u_sb.flr_done_log[0][0]) - longint'(from) - longint'(flr_wait[0]);
     tb_note($sformatf("PF FLR request %0d, last completion of any function %0d, done %0d",
                       request_at, latest, bsp_tb_top.u_sb.flr_done_log[0][0]));
-    tb_note($sformatf("measure: flr_done_cycles_pf_during_bme_clear %0d (target <= %0d)", late,
+    tb_note($sformatf("measure: flr_done_cycles_%s %0d (target <= %0d)", label, late,
                       FlrDoneLimit));
     if (late > longint'(FlrDoneLimit))
       tb_error($sformatf("PF FLR done %0d cycles after the later of its request and the last completion",
                          late));
+  endtask
 
-    // Every function back at reset values once the controller enables them again
+  // Enable every function again, expect reset values and copy again on the PF and the targets
+  task automatic pf_flr_recover(input int first_target, input int last_target);
     bsp_tb_top.u_host.latency_ranges.delete();
     bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
     for (int f = 0; f <= TdraceVfs; f++) begin
@@ -978,16 +1038,71 @@
       expect_reset_state(f, f == 0 ? 2 : TdraceQueues, "after the PF FLR");
       tdrace_forget(f);
     end
-
-    // Copy again on the PF and the targets
-    for (int f = TdraceFirst; f <= last; f++)
+    for (int f = first_target; f <= last_target; f++)
       reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfTagQuotaReg)),
                 longint'(bsp_dpi_tag_quota(2, 216)), 4);
     tdrace_rerun(0, 2);
-    for (int f = TdraceFirst; f <= last; f++) tdrace_rerun(f);
+    for (int f = first_target; f <= last_target; f++) tdrace_rerun(f);
     wait_records(400_000);
     check_all();
     flr_final();
+  endtask
+
+  // PF bus-master clear while table reads for the VFs' lookups are on their way
+  task automatic test_pf_bme_clear_during_walks();
+    longint unsigned stop;
+    longint unsigned data;
+    int status;
+    int vfs = 8;
+    set_budget(600_000);
+    init_dut();
+    faults_seen.delete();
+
+    // Table reads answered late, VFs with 4 KiB leaves and nothing cached
+    bsp_tb_top.u_host.range_latency(64'h0010_0000, 64'h00f0_0000, TdraceSlowLatency);
+    bring_up(0, 1, 1);
+    for (int f = 1; f <= vfs; f++) bring_up(f, 2, 0, 0, 5);
+    for (int f = 1; f <= vfs; f++) begin
+      for (int n = 0; n < 3; n++) begin
+        add_copy(f, 0, DIR_H2D, 6000 + rng.below(3000), 1, 1, rng.below(64), rng.below(64), n == 2);
+        add_copy(f, 1, DIR_D2H, 6000 + rng.below(3000), 1, 1, rng.below(64), rng.below(64), n == 2);
+      end
+      for (int q = 0; q < 2; q++) ring_doorbell(f, q);
+    end
+
+    // Clear the PF once it has several table reads out
+    stop = cycle + 20_000;
+    while (bsp_tb_top.u_host.open_reads(0) < 3 && cycle < stop) wait_cycles(1);
+    tb_note($sformatf("PF bus mastering cleared with %0d table reads open",
+                      bsp_tb_top.u_host.open_reads(0)));
+    if (bsp_tb_top.u_host.open_reads(0) == 0)
+      tb_error("no table read open, so the stimulus missed");
+    bsp_tb_top.u_sb.set_bme(0, 0);
+    wait_cycles(4);
+    wait_targets_quiet(0, 0);
+    wait_mmio_open(0, 2 * TdraceSlowLatency, "after its drain");
+    wait_cycles(3000);
+
+    // The VFs' lookups waited, so nothing of theirs faulted
+    check_faults();
+    foreach (faults_seen[i])
+      if (faults_seen[i].func != 0)
+        tb_error($sformatf("f%0d fault kind %0d q%0d while the PF had no bus mastering",
+                           faults_seen[i].func, faults_seen[i].kind, faults_seen[i].queue));
+
+    // Bus mastering back, then every VF copy completes. Messages need walks of their own, and
+    // they take turns on one walker, so give them time.
+    bsp_tb_top.u_sb.set_bme(0, 1);
+    wait_cycles(16);
+    restart_queue(0, 0);
+    bsp_tb_top.u_host.latency_ranges.delete();
+    wait_records(300_000);
+    wait_messages(100_000);
+    check_all();
+    foreach (faults_seen[i])
+      if (faults_seen[i].func != 0)
+        tb_error($sformatf("f%0d fault kind %0d q%0d", faults_seen[i].func,
+                           faults_seen[i].kind, faults_seen[i].queue));
   endtask
 
   // Teardowns whose drain ends on a failed read
@@ -1111,3 +1226,6 @@
   `BSP_TEST("test_restart_before_bme_clear", test_restart_before_bme_clear)
   `BSP_TEST("test_pf_flr_during_bme_clear", test_pf_flr_during_bme_clear)
   `BSP_TEST("test_teardown_ends_on_failed_read", test_teardown_ends_on_failed_read)
+  `BSP_TEST("test_pf_flr_during_vf_flr", test_pf_flr_during_vf_flr)
+  `BSP_TEST("test_pf_bme_clear_during_walks", test_pf_bme_clear_during_walks)
+  `BSP_TEST("test_flr_during_vf_removal", test_flr_during_vf_removal)
