@@ -12,6 +12,8 @@
   int tdrace_pending;
   int tdrace_open[int];
   longint unsigned tdrace_event_at[int];
+  longint unsigned tdrace_wait_before[int];
+  longint unsigned tdrace_open_at[int];
   bit tdrace_popping;
 
   // Cycles from the first teardown event of a target to the second
@@ -93,6 +95,9 @@
     tdrace_open[func] = bsp_tb_top.u_host.open_reads(func);
     if (bsp_tb_top.u_sb.flr_done_count(func) != 0)
       tb_error($sformatf("f%0d FLR done before the second request, so it cannot join", func));
+
+    // The watch counts AXI waits from the latest request, so keep those before it
+    tdrace_wait_before[func] = flr_wait.exists(func) ? flr_wait[func] : 0;
     bsp_tb_top.u_sb.flr(func);
     tdrace_pending--;
   endtask
@@ -435,6 +440,179 @@
     flr_final();
   endtask
 
+  // Teardowns of other VFs while function invalidations of f1 fill the command queue and wait on
+  // f1's dropped read
+  task automatic test_teardowns_with_inv_queue_full();
+    int timeout = 64;
+    int commands = 0;
+    addr_t iova;
+    longint unsigned data;
+    longint unsigned stop;
+    int status;
+    set_budget(600_000);
+    init_dut();
+    flr_watch_on();
+    flr_timeout_ticks = timeout;
+    reg_write(0, 1, int'(bsp_dpi_mg_reg(MgCplTimeoutReg)), longint'(timeout), 4);
+    bring_up(0, 1, 1);
+    bring_up(1, 1, 1);
+    for (int f = 2; f <= 5; f++) begin
+      bsp_tb_top.u_host.range_latency(func_pa(f) + 64'h0400_0000, DataSpan, TdraceSlowLatency);
+      bring_up(f, 2, 1, f == 3, 5);
+    end
+
+    // One f1 read that is never answered
+    iova = host_alloc(1, 512, 512);
+    fill_source(1, DIR_H2D, iova, 0, 512);
+    host_inject(host_pa(1, iova, 0), 512, HE_DROP);
+    post_copy(1, 0, DIR_H2D, iova, dev_alloc(1, 512, 512), 512, 0, int'(ST_TIMEOUT));
+    ring_doorbell(1, 0);
+    stop = cycle + 20_000;
+    while (!bsp_tb_top.u_host.timeout_log.exists(1) && cycle < stop) wait_cycles(8);
+
+    // Copies on the others, then the queue of commands filled
+    for (int f = 2; f <= 5; f++) begin
+      for (int q = 0; q < 2; q++) begin
+        tdrace_post(f, q);
+        ring_doorbell(f, q);
+      end
+    end
+    // A command being run may have left its place, so write until no credit is left
+    do begin
+      reg_write(0, 1, int'(bsp_dpi_mg_reg(MgInvCmdReg)),
+                longint'(bsp_dpi_inv_cmd(InvScopeFunc, 1, 0)), 4);
+      commands++;
+      read_inv_status(data);
+    end while (data[3:0] != 0 && commands < 12);
+    tb_note($sformatf("invalidation status %h with %0d commands for f1 written", data, commands));
+    if (data[3:0] != 0) tb_error($sformatf("%0d credits left, so the queue is not full", data[3:0]));
+    stop = cycle + 40_000;
+    while (cycle < stop && !(bsp_tb_top.u_host.open_reads(2) > 0 &&
+                             bsp_tb_top.u_host.open_reads(3) > 0 &&
+                             bsp_tb_top.u_host.open_reads(5) > 0))
+      wait_cycles(8);
+
+    // FLR of f2 and removal of f5 together, then a bus-master clear of f3
+    tb_note($sformatf("f2, f3 and f5 with %0d, %0d and %0d reads open",
+                      bsp_tb_top.u_host.open_reads(2), bsp_tb_top.u_host.open_reads(3),
+                      bsp_tb_top.u_host.open_reads(5)));
+    fork
+      bsp_tb_top.u_sb.flr(2);
+      bsp_tb_top.u_sb.set_vfs(1, 4);
+    join
+    bme_clear_check(3);
+    flr_check(2, 20_000);
+    read_inv_status(data);
+    tb_note($sformatf("invalidation status %h after the teardowns", data));
+    if (data[15:8] != 0) tb_error("f1's commands completed while its read was still out");
+
+    // f1's read times out, and its commands complete
+    stop = cycle + (timeout + 4) * 256 + 20_000;
+    do begin
+      wait_cycles(256);
+      read_inv_status(data);
+    end while (int'(data[15:8]) != commands && cycle < stop);
+    tb_note($sformatf("invalidation status %h after f1's timeout", data));
+    if (int'(data[15:8]) != commands || data[3:0] != 8)
+      tb_error($sformatf("invalidation status %h, expected DONE %0d and 8 credits", data,
+                         commands));
+
+    // Bring the three back and copy again
+    wait_targets_quiet(2, 5);
+    bsp_tb_top.u_sb.set_vfs(1, 5);
+    wait_cycles(16);
+    clear_host_errors();
+    tdrace_release(2, 5);
+    for (int f = 2; f <= 5; f += 3) begin
+      wait_mmio_open(f, 200, "after its teardown");
+      expect_reset_state(f, 2, "after its teardown");
+      tdrace_forget(f);
+      tdrace_rerun(f, 2);
+    end
+    expect_halt(3, 0, ST_GATE_DROP);
+    bsp_tb_top.u_sb.set_bme(3, 1);
+    wait_cycles(16);
+    for (int q = 0; q < 2; q++) restart_queue(3, q);
+    wait_records(200_000);
+    check_all();
+    flr_final();
+  endtask
+
+  // Poll FN_INFO from the rejoin on, and note the first cycle that MMIO is answered
+  task automatic poll_until_open(input int func, input longint unsigned limit);
+    longint unsigned data;
+    longint unsigned stop = cycle + limit;
+    int status;
+    do begin
+      reg_read(func, 0, int'(bsp_dpi_fn_reg(FnInfoReg)), 4, data, status);
+      if (status != StatusOk) wait_cycles(4);
+    end while (status != StatusOk && cycle < stop);
+    tdrace_open_at[func] = (status == StatusOk) ? cycle : 0;
+    tdrace_pending--;
+  endtask
+
+  // NumVFs drops below the top eight VFs and comes back 40 cycles later, while their reads still
+  // drain. MMIO stays refused and no request of them reaches RQ until each drain is over.
+  task automatic test_vf_rejoin_during_removal_drain();
+    longint unsigned removed_at;
+    longint unsigned rejoined_at;
+    set_budget(2_000_000);
+    init_dut();
+    flr_watch_on();
+    tdrace_start(TdraceKept + 1, TdraceVfs);
+    for (int f = TdraceKept + 1; f <= TdraceVfs; f++)
+      tdrace_open[f] = bsp_tb_top.u_host.open_reads(f);
+    tb_note($sformatf("NumVFs %0d to %0d", TdraceVfs, TdraceKept));
+    bsp_tb_top.u_sb.set_vfs(1, TdraceKept);
+    removed_at = cycle;
+    wait_cycles(40);
+    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
+    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
+    rejoined_at = cycle;
+
+    // Poll every rejoined VF at once
+    tdrace_pending = TdraceTargets;
+    for (int f = TdraceKept + 1; f <= TdraceVfs; f++) begin
+      automatic int func = f;
+      fork
+        poll_until_open(func, 20_000);
+      join_none
+    end
+    while (tdrace_pending > 0) wait_cycles(1);
+
+    // Each opens only after its last completion, and within the teardown bound of it and the
+    // polling interval
+    for (int f = TdraceKept + 1; f <= TdraceVfs; f++) begin
+      longint unsigned last = bsp_tb_top.u_host.last_completion(f);
+      longint unsigned from = (last > removed_at) ? last : removed_at;
+      longint unsigned requested = bsp_tb_top.u_host.request_cycle.exists(f) ?
+          bsp_tb_top.u_host.request_cycle[f] : 0;
+      tb_note($sformatf("f%0d: %0d reads open at the removal, last completion %0d, MMIO open at %0d, last request %0d",
+                        f, tdrace_open[f], last, tdrace_open_at[f], requested));
+      if (tdrace_open_at[f] == 0) begin
+        tb_error($sformatf("f%0d never answered MMIO after rejoining", f));
+        continue;
+      end
+      tb_note($sformatf("measure: rejoin_mmio_open_cycles_f%0d %0d (target <= %0d)", f,
+                        longint'(tdrace_open_at[f]) - longint'(from), FlrDoneLimit));
+      if (tdrace_open_at[f] < last)
+        tb_error($sformatf("f%0d answered MMIO at %0d, before its drain ended at %0d", f,
+                           tdrace_open_at[f], last));
+      if (tdrace_open_at[f] > from + FlrDoneLimit + 128)
+        tb_error($sformatf("f%0d answered MMIO only %0d cycles after its drain ended", f,
+                           tdrace_open_at[f] - from));
+      if (requested > removed_at + FlrIssueSlack)
+        tb_error($sformatf("f%0d request header accepted on RQ at %0d, during its drain", f,
+                           requested));
+    end
+
+    // Reset values, then copies again
+    wait_cycles(int'(FlrDoneLimit));
+    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
+    check_all();
+    flr_final();
+  endtask
+
   // Pop the fault log until told to stop
   task automatic tdrace_pop_log();
     bit valid;
@@ -573,9 +751,15 @@
                         f, join_delay(f), tdrace_open[f]));
       if (flr_results.exists(f)) begin
         longint unsigned from = tdrace_event_at[f];
+        longint late;
         if (flr_results[f].last_completion > from) from = flr_results[f].last_completion;
-        tb_note($sformatf("measure: joined_flr_done_from_first_request_f%0d %0d (no target)", f,
-                          longint'(flr_results[f].done_at) - longint'(from)));
+        late = longint'(flr_results[f].done_at) - longint'(from) -
+               longint'(flr_results[f].axi_wait + tdrace_wait_before[f]);
+        tb_note($sformatf("measure: joined_flr_done_from_first_request_f%0d %0d (target <= %0d)",
+                          f, late, FlrDoneLimit));
+        if (late > longint'(FlrDoneLimit))
+          tb_error($sformatf("f%0d joined FLR done %0d cycles after the later of its first request and its last completion",
+                             f, late));
       end
       if (bsp_tb_top.u_sb.flr_done_count(f) != 1)
         tb_error($sformatf("f%0d: %0d FLR done pulses for two joined requests", f,
@@ -796,21 +980,26 @@
                            messages_for(func, 0) - vf_messages));
     end
 
-    // A restart taken two or more edges before the clear runs and is halted again with its own
-    // halt fault. One taken at the registering edge or the edge before may count as written in
-    // the same cycle and be cancelled, which leaves the earlier ERROR and no halt fault.
+    // A restart taken one or more edges before the clear runs and is halted again with its own
+    // halt fault. One taken at the registering edge may count as written in the same cycle and
+    // be cancelled, which leaves the earlier ERROR and no halt fault.
     if (kind == EdgeRestart) begin
       int halts = edge_log_count(func, 0, FK_QUEUE_HALT);
       bit cancelled;
       reg_read(func, 0, int'(bsp_dpi_queue_reg(0, QStatus)), 4, data, status);
       cancelled = bsp_dpi_queue_error(32'(data)) == 32'(ST_CPL_UR);
-      tb_note($sformatf("%s: q0 status %h, %0d new FK_QUEUE_HALT", label, data, halts));
+      if (cancelled)
+        tb_note($sformatf("%s: q0 status %h, %0d new FK_QUEUE_HALT, restart cancelled", label,
+                          data, halts));
+      else
+        tb_note($sformatf("%s: q0 status %h, %0d new FK_QUEUE_HALT, restart applied", label, data,
+                          halts));
       if (bsp_dpi_queue_halted(32'(data)) == 0)
         tb_error($sformatf("%s: q0 not halted after the bus-master clear", label));
       else if (cancelled && halts != 0)
         tb_error($sformatf("%s: q0 kept ERROR ST_CPL_UR but logged %0d FK_QUEUE_HALT", label,
                            halts));
-      else if (cancelled && earlier && offset >= 2)
+      else if (cancelled && earlier && offset >= 1)
         tb_error($sformatf("%s: RESTART accepted %0d edges before the clear was registered, with BUSY clear, was cancelled",
                            label, offset));
       else if (!cancelled && bsp_dpi_queue_error(32'(data)) != 32'(ST_GATE_DROP))
@@ -908,8 +1097,9 @@
   // Bring every torn-down VF back and check all copies
   task automatic edge_finish();
 
-    // A pending bit left after a clear sends exactly one message once bus mastering is back and
-    // the vector is unmasked, and a message sent before the clear leaves none
+    // An unmask applied before the clear forms its message, which the clear discards unless it
+    // was already sent, so the pending bit reads 0. A refused unmask leaves the bit, which sends
+    // exactly one message once bus mastering is back and the vector is unmasked.
     foreach (edge_unmask_funcs[i]) begin
       int f = edge_unmask_funcs[i];
       int sent_before = messages_for(f, 0);
@@ -926,6 +1116,9 @@
       if (edge_refused[f] && (pba[0] != 1'b1 || sent_before != 0))
         tb_error($sformatf("f%0d: unmask refused, yet PBA %h and %0d messages", f, pba,
                            sent_before));
+      if (!edge_refused[f] && pba[0] != 1'b0)
+        tb_error($sformatf("f%0d: the unmask applied before the clear formed the message, which the clear discards, yet PBA %h",
+                           f, pba));
       if (int'(pba[0]) + sent_before > 1)
         tb_error($sformatf("f%0d: pending bit set after a message was sent", f));
       if (messages_for(f, 0) - sent_before != int'(pba[0]))
@@ -1229,3 +1422,5 @@
   `BSP_TEST("test_pf_flr_during_vf_flr", test_pf_flr_during_vf_flr)
   `BSP_TEST("test_pf_bme_clear_during_walks", test_pf_bme_clear_during_walks)
   `BSP_TEST("test_flr_during_vf_removal", test_flr_during_vf_removal)
+  `BSP_TEST("test_teardowns_with_inv_queue_full", test_teardowns_with_inv_queue_full)
+  `BSP_TEST("test_vf_rejoin_during_removal_drain", test_vf_rejoin_during_removal_drain)
