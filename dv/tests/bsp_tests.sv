@@ -1414,5 +1414,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_mapped.sv"
 `include "dv/tests/bsp_tests_msixstale.sv"
 `include "dv/tests/bsp_tests_poolwait.sv"
+`include "dv/tests/bsp_tests_tdrace.sv"
 
 endmodule
