@@ -154,7 +154,7 @@ module bsp_xlat_lookup
 
   // Pipeline
   op_t p1_q, p2_q, p3_q;
-  set_t p2_set_q;
+  set_t p1_modify_set_q, p2_set_q;
   walker_mask_t p3_merge_q;
   walker_mask_t walker_retry_q;
   ppn_t p3_root_q;
@@ -199,7 +199,10 @@ module bsp_xlat_lookup
   flow_t client_flow, p3_flow;
   lead_t [NumFlow-1:0] lead;
   rank_t [NumFlow-1:0] turn_rank, owed_rank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A turn needs only the winner's flow, a place only its tag rank
   rank_t turn_best, owed_best;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic charge;
   walk_tag_t charge_gap, charge_tag, scrub_gap;
   walker_mask_t walker_usable;
@@ -344,15 +347,22 @@ module bsp_xlat_lookup
     end
   end
 
-  // Find the lowest tag in two cycles, first in groups of eight
-  always_comb begin
-    turn_best = '0;
-    owed_best = '0;
-    for (int unsigned g = 0; g < NumGroup; g++) begin
-      turn_best = better(turn_best, turn_group_q[g]);
-      owed_best = better(owed_best, owed_group_q[g]);
+  // Compare the group winners pairwise. Every key differs in its rotated flow number, so the
+  // order of the compares does not change the winner.
+  function automatic rank_t all_best(rank_t [NumGroup-1:0] ranks);
+    rank_t [NumGroup-1:0] level;
+    level = ranks;
+    for (int unsigned span = 1; span < NumGroup; span *= 2) begin
+      for (int unsigned i = 0; i + span < NumGroup; i += 2 * span) begin
+        level[i] = better(level[i], level[i+span]);
+      end
     end
-  end
+    return level[0].valid ? level[0] : '0;
+  endfunction
+
+  // Find the lowest tag in two cycles, first in groups of eight
+  assign turn_best = all_best(turn_group_q);
+  assign owed_best = all_best(owed_group_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,19 +439,20 @@ module bsp_xlat_lookup
                                : p1_q.iova[IovaW-1:PageShift];
 
   // Hold a fill or sweep while another one to its set is in the next two stages, because its
-  // RAM read would not see that write
+  // RAM read would not see that write. The set of a fill or sweep in the first stage is taken
+  // from its own register, because the hash is too slow for the path to the client ready.
   assign p1_hashed = p1_q.pointer ? pointer_set(p1_q.func, p1_q.iova[IovaW-1:PageShift+LevelIndexW])
                                   : leaf_set(p1_q.func, p1_key);
   assign p1_set = p1_q.kind == OP_SWEEP ? p1_q.iova[PageShift+:SetW] : p1_hashed;
   assign p2_set = p2_set_q;
   assign p1_modifies = p1_q.valid && (p1_q.kind == OP_FILL || p1_q.kind == OP_SWEEP);
   assign p2_modifies = p2_q.valid && (p2_q.kind == OP_FILL || p2_q.kind == OP_SWEEP);
-  assign sweep_blocked = (p1_modifies && p1_set == sweep_set_i)
+  assign sweep_blocked = (p1_modifies && p1_modify_set_q == sweep_set_i)
                       || (p2_modifies && p2_set == sweep_set_i);
 
   // Compare a fill against its group base, so the picked leaf only meets the last compare
   assign fill_low = set_t'(leaf_fill_i.page[GroupIndexW-1:0]);
-  assign fill_blocked = (p1_modifies && (p1_set ^ leaf_fill_i.group_set) == fill_low)
+  assign fill_blocked = (p1_modifies && (p1_modify_set_q ^ leaf_fill_i.group_set) == fill_low)
                      || (p2_modifies && (p2_set ^ leaf_fill_i.group_set) == fill_low);
 
   // Choose one operation per cycle
@@ -549,6 +560,7 @@ module bsp_xlat_lookup
       p1_q <= '0;
       p2_q <= '0;
       p3_q <= '0;
+      p1_modify_set_q <= '0;
       p2_set_q <= '0;
       p3_merge_q <= '0;
       p3_root_q <= '0;
@@ -559,6 +571,7 @@ module bsp_xlat_lookup
       p1_q <= p0_op;
       p2_q <= p1_q;
       p3_q <= p2_q;
+      p1_modify_set_q <= take_sweep ? sweep_set_i : leaf_fill_i.group_set ^ fill_low;
       p2_set_q <= p1_set;
       p2_q.epoch <= epoch_i[p1_q.func];
       p2_q.bypass <= bypass_i[p1_q.func];
@@ -964,6 +977,7 @@ module bsp_xlat_lookup
   assign fill_set = leaf_fill_i.pointer
                   ? pointer_set(leaf_fill_i.func, leaf_fill_i.page[PageW-1:LevelIndexW])
                   : leaf_set(leaf_fill_i.func, leaf_fill_i.page);
+  `BSP_ASSERT(LookupModifySet, p1_modifies |-> p1_modify_set_q == p1_set)
   `BSP_ASSERT(LookupFillSet, leaf_fill_valid_i |-> (leaf_fill_i.group_set ^ fill_low) == fill_set)
 `endif
 

@@ -61,6 +61,9 @@ module bsp_xlat_walk
 
   walker_state_e [NumWalker-1:0] state_q;
   func_t [NumWalker-1:0] func_q;
+  // Each walker's function is also kept decoded, so the scope and epoch checks that a leaf fill
+  // waits for are a masked OR instead of a 64-way mux
+  func_mask_t [NumWalker-1:0] func_hot_q;
   page_t [NumWalker-1:0] page_q;
   walk_level_e [NumWalker-1:0] level_q;
   ppn_t [NumWalker-1:0] table_q;
@@ -82,7 +85,7 @@ module bsp_xlat_walk
   logic [PageW-1:GroupIndexW] region_base, fill_base;
 
   func_mask_t epoch_next;
-  walker_mask_t issue_want, issue_pick, in_scope;
+  walker_mask_t issue_want, issue_pick, in_scope, start_load;
   walker_t issue_index;
   logic issue_load;
 
@@ -118,7 +121,7 @@ module bsp_xlat_walk
   always_comb begin
     for (int unsigned w = 0; w < NumWalker; w++) begin
       issue_want[w] = state_q[w] == WK_ISSUE;
-      in_scope[w]   = mark_i && state_q[w] != WK_IDLE && scope_mask_i[func_q[w]];
+      in_scope[w]   = mark_i && state_q[w] != WK_IDLE && (scope_mask_i & func_hot_q[w]) != '0;
     end
   end
 
@@ -331,11 +334,20 @@ module bsp_xlat_walk
     end
   end
 
+  // Load the start into an idle walker whether or not it is taken. An idle walker's fields are
+  // never used, and leaving out the start decision keeps it off the path into these registers.
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalker; w++) begin
+      start_load[w] = state_q[w] == WK_IDLE && start_i.walker == walker_t'(w);
+    end
+  end
+
   // Advance each walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '{default: WK_IDLE};
       func_q <= '0;
+      func_hot_q <= '{default: func_mask_t'(1)};
       page_q <= '0;
       level_q <= '{default: LVL_TOP};
       table_q <= '0;
@@ -362,16 +374,19 @@ module bsp_xlat_walk
           end
           if (group_push) fill_pending_q[w] <= 1'b1;
         end
-        if (start_valid_i && start_i.walker == walker_t'(w)) begin
-          state_q[w] <= WK_ISSUE;
+        if (start_load[w]) begin
           func_q[w] <= start_i.func;
+          func_hot_q[w] <= func_mask_t'(1) << start_i.func;
           page_q[w] <= start_i.page;
           level_q[w] <= start_i.level;
           table_q[w] <= start_i.table_ppn;
           epoch_q[w] <= start_i.epoch;
+          result_q[w] <= '0;
+        end
+        if (start_valid_i && start_i.walker == walker_t'(w)) begin
+          state_q[w] <= WK_ISSUE;
           stale_q[w] <= mark_i && scope_mask_i[start_i.func];
           fill_pending_q[w] <= 1'b0;
-          result_q[w] <= '0;
         end
       end
     end
@@ -384,9 +399,9 @@ module bsp_xlat_walk
       free_o[w] = state_q[w] == WK_IDLE;
       mergeable_o[w] = (state_q[w] == WK_ISSUE || state_q[w] == WK_WAIT) && !stale_q[w];
       done_o[w] = state_q[w] == WK_DONE && !fill_pending_q[w];
-      retry_o[w] = stale_q[w] || epoch_q[w] != epoch_next[func_q[w]];
+      retry_o[w] = stale_q[w] || epoch_q[w] != ((epoch_next & func_hot_q[w]) != '0);
       fill_ok_o[w] = state_q[w] != WK_IDLE && !stale_q[w] && !in_scope[w]
-                  && epoch_q[w] == epoch_i[func_q[w]];
+                  && epoch_q[w] == ((epoch_i & func_hot_q[w]) != '0);
     end
   end
 
@@ -403,6 +418,9 @@ module bsp_xlat_walk
 `ifndef SYNTHESIS
   `BSP_ASSERT_STABLE(WalkReqStable, walk_valid_o, walk_ready_i, walk_o)
   `BSP_ASSERT(WalkCplExpected, walk_cpl_valid_i |-> state_q[walk_cpl_i.walker] == WK_WAIT)
+  for (genvar w = 0; w < NumWalker; w++) begin : g_walker
+    `BSP_ASSERT(WalkFuncHot, func_hot_q[w] == func_mask_t'(1) << func_q[w])
+  end
   `BSP_ASSERT(WalkStartFree, start_valid_i |-> state_q[start_i.walker] == WK_IDLE)
   `BSP_ASSERT(WalkGroupRoom, group_push |-> group_ready)
   `BSP_ASSERT(WalkStaleNoFill, (large_valid_q || upper_valid_q) |-> $past(!cpl_stale))
