@@ -393,18 +393,18 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - Yosys time
      - Worst path
    * - bsp_xlat
-     - 204,226
+     - 318,427
      - 16
-     - 74
+     - 94
      - 0
-     - 12:58 min
+     - 13:20 min
      - ``u_walk`` group FIFO to ``req_ready_o`` (port)
    * - bsp_func
-     - 85,924
+     - 84,381
      - 0
-     - 162
+     - 184
      - 0
-     - 8:00 min
+     - 3:15 min
      - ``reg_req_i`` (port) to a fault log entry
    * - bsp_wr
      - 76,374
@@ -421,11 +421,11 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 0:31 min
      - ``cq_i`` (port) to a register
    * - bsp_msix
-     - 90,871
+     - 91,938
      - 24
-     - 116
+     - 61
      - 0
-     - 2:55 min
+     - 3:18 min
      - ``epoch_i`` (port) to ``old_busy_o`` (port)
    * - bsp_cpl_move
      - 33,943
@@ -442,12 +442,12 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 1:35 min
      - ``func_teardown_i`` (port) to the ready list pointer of ``u_ready``
    * - bsp_sched_quota
-     - 39,984
+     - 43,676
      - 0
-     - 359
+     - 306
      - 0
-     - 7:21 min
-     - ``line_min_i`` (port) to ``res_ok_o``
+     - 2:34 min
+     - ``line_guarantee_i`` (port) to ``res_ok_o``
    * - bsp_queue_track
      - 45,495
      - 24
@@ -456,20 +456,20 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - 21:13 min
      - ``stage_slot_q`` to ``done_o``
    * - bsp_queue_flags
-     - 93,789
+     - 89,549
      - 0
-     - 656
+     - 576
      - 0
-     - 9:54 min
+     - 3:09 min
      - ``halt_fault_i`` (port) to ``bme_emit_o`` (port)
 
-The bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from this tree. The bsp_msix row comes from the tree before its PF event counts were widened from 4 to 8 bits, and the others from earlier trees. bsp_xlat and bsp_func have changed since their runs.
+The bsp_xlat, bsp_func, bsp_msix, bsp_sched_quota and bsp_queue_flags rows come from the RTL of this tree. The bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from a tree whose RTL of those units is the same as this tree's, and the bsp_regs and bsp_queue_track rows from earlier trees.
 
-In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 170 ps. It starts at a walker's function, passes the fill check and the victim choice and ends in the new entry count.
+In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 134 ps. It starts at an invalidation epoch and passes the walkers' scope check. The weighted walker turns and lookup places take their lowest tag over the 128 flows in two cycles, and the second cycle, a balanced tree over the sixteen group winners, has 360 ps for the places and 396 ps for the turns. Sharing by weight grew bsp_xlat from 204,226 to 318,427 cells, most of it in ``u_lookup``.
 
-The bsp_sched_quota, bsp_queue_track and bsp_queue_flags runs were made on a machine loaded with about 18 jobs on 8 cores, so their Yosys times are longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
+The bsp_queue_track run was made on a machine loaded with about 18 jobs on 8 cores, so its Yosys time is longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
 
-In bsp_msix the worst path into a flop has +190 ps. It starts at ``func_sb_i`` (port), passes the function mask and the direct send and ends in a message slot. In bsp_wr the worst path into a flop has +591 ps, from ``axi_rvalid_i`` (port) to the emit FIFO.
+In the earlier bsp_msix run, before the message slots kept their IOVA apart from the translated page, the worst path into a flop had +190 ps, from ``func_sb_i`` (port) through the function mask and the direct send into a message slot. The 20 worst paths of this tree's run all end at ports, and its worst path into a flop was not reported. In bsp_wr the worst path into a flop has +591 ps, from ``axi_rvalid_i`` (port) to the emit FIFO.
 
 In bsp_cpl_move the worst path into a flop has +851 ps, from ``func_teardown_i`` (port) to the drop marks of the job queue. The new port ``aw_seq_next_o`` is reached from ``axi_awready_i`` (port) with +473 ps. In the bsp_cpl_drain run, which contains bsp_cpl_move and bsp_cpl_retire, that path goes on through the early-retire marks into ``aw_early_q`` with +773 ps. The worst path into ``aw_early_q`` has +676 ps, from ``func_teardown_i`` through the response queue push, and the worst path into the AWVALID flop has +576 ps.
 

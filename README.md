@@ -202,6 +202,11 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
   queued for RQ when a failure or halt is known (up to 8 reads or 4 writes) are still sent.
+- A read that waits for the shared pool keeps its turn in the read round only while the room it lacks keeps being
+  returned. When no read returns such room for 256 cycles, the round goes on without it, so that functions within
+  their MIN are not held up. If that room comes back more slowly than once every 256 cycles, another function
+  whose smaller reads fit can take it each time, and the waiting read can be passed for as long as that lasts. No
+  test covers this case.
 - Queues of one function wait behind the function's own ring walks. In `test_queue_places_shared`, while q0 of f62
   waits for a walk of its ring with table reads answered after 2,000 cycles, 256-byte copies on f62's three queues
   with cached rings take 15,861 cycles to their records. Another function's cached copies beside the same walks
