@@ -123,7 +123,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
-| Mixed random traffic, 100 more seeds | `make random` | no | all 100 passed |
+| Mixed random traffic, 100 more seeds | `make random` | no | see the table below |
 | Synthesis | `make synth` | no | see above |
 | Place and route by unit at the reduced size | `make pnr` | no | not passed, see the known issues |
 
@@ -138,12 +138,13 @@ the test's wall time, and the run keeps the times in the build folder for the ne
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
 completion and AXI errors, invalidations, FLRs, bus-master clears, NumVFs changes and MSI-X mask changes, with random
 backpressure on every port. `make random` runs seeds 101 to 200 (`RANDOM_SEEDS`) on a testbench build of its own.
-On the RTL of this tree, `make random RANDOM_JOBS=5` ran all 100 seeds in 7,720 s of test time, and all 100
-passed. Each run so far and each failure it found, with the cause, is listed here:
+Each run so far and each failure it found, with the cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
-| 101 to 200 | this tree | 100 | none |
+| 101 to 200 | tree with the MSI-X address and pool-waiter fixes, before the weighted walkers, the queue restart and ERROR fixes and the lookup timing changes | 100 | none |
+| 201 to 300 | previous tree | 99 | 253 (the model matched the one FK_QUEUE_HALT of f22 q0 that the design logged to an optional expectation left by an FLR, and counted the required one from the later bus-master clear missing, fixed in the model, passes now) |
+| 101 to 200 | previous tree | 100 | none |
 | 101 to 200 | earlier tree, before the read-failure notice, the AXI valid flops and the two fixes named here | 98 | 143 (after NumVFs removed VFs 30 to 58 and restored them, FN_FAULT of f58 still showed FK_QUEUE_HALT, because a removal was taken for a bus-master clear and its halt faults outlived the scrub, fixed in bsp_queue_state and bsp_func, passes now), 151 (21 PF invalidation commands completed and INV_VECTOR got 20 messages, because two commands completing together raised one event, fixed in bsp_xlat_inv and bsp_msix_event, passes now) |
 | 101 to 120, 138, 140, 152, 158 | previous tree | 24 | none |
 | 101 to 120 | start of the last round of fixes | 16 | 101 (the test's stall check, fixed in the test), 102 (MSI-X wait, fixed in the test), 103 (the model's FK_AXI_WR rule, fixed in the model), 106 (AXI write burst after teardown began, fixed in bsp_cpl) |
