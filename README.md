@@ -65,42 +65,45 @@ misses its target is also in the known-issues list below.
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | H2D rate, 64 functions copying 4 KiB blocks, both directions | at least 90% of 512 bits x 480 MHz | 90.9% | `test_throughput_both_directions` |
-| D2H rate, same run | at least 90% | 94.5% | `test_throughput_both_directions` |
-| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.3% D2H | `test_throughput_weight_one` |
-| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.4% D2H | `test_throughput_4k_leaves` |
-| Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.2% D2H | `test_throughput_4k_leaves_stride` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.8% H2D (misses), 91.8% D2H | `test_throughput_translation_misses` |
-| Same, each function's streams in gigabyte regions of their own | at least 90% each | 84.6% H2D, 84.3% D2H (misses) | `test_throughput_translation_misses_spread` |
-| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.5% | `test_throughput_misaligned` |
+| D2H rate, same run | at least 90% | 94.7% | `test_throughput_both_directions` |
+| Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.4% D2H | `test_throughput_weight_one` |
+| Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.5% D2H | `test_throughput_4k_leaves` |
+| Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.9% H2D, 87.8% D2H (misses) | `test_throughput_translation_misses` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 88.8% H2D, 82.9% D2H (misses) | `test_throughput_translation_misses_spread` |
+| Same, each page mapped just before its copy is posted, three to six copies queued on each stream | at least 90% each | 70.1% H2D, 70.5% D2H (misses) | `test_throughput_pages_mapped_late` |
+| Same, one copy queued behind the running one | at least 90% each | 46.9% H2D, 47.4% D2H (misses) | `test_throughput_pages_mapped_one_ahead` |
+| H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
-| Write share, same, D2H only | within 5% | 1.65% worst deviation | `test_fairness_writes` |
-| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.92% | `test_fairness_mixed` |
-| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.34%, writes 1.31% | `test_fairness_sliding_windows` |
-| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,442 and 1,382 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
-| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 1,728 cycles | `test_small_copy_walks_elsewhere` |
+| Write share, same, D2H only | within 5% | 1.67% worst deviation | `test_fairness_writes` |
+| Read and write shares with both directions backlogged, aligned windows | within 5% | reads 2.11%, writes 1.87% | `test_fairness_mixed` |
+| Read and write shares with both directions backlogged, windows every 4,096 cycles over 307,200 cycles | within 5% | reads 2.39%, writes 1.37% | `test_fairness_sliding_windows` |
+| 256-byte copy on the 64th function while 63 run 1 MiB copies, translations cached | within 3,000 cycles | 1,397 and 1,398 cycles | `test_small_copy_latency_fetch_drop`, `test_small_copy_latency_faulting_ring` |
+| Same, while the 63 walk to 2 MiB leaves not yet cached | within 3,000 cycles | 1,755 cycles | `test_small_copy_walks_elsewhere` |
 | FLR done after the VF's last completion or timeout, four VFs together | within 600 cycles | 146 cycles | `test_flr_several_vfs` |
 | FLR done with a stale table walk in flight | within 600 cycles | 146 cycles after the request, 454 cycles before the walk's completion | `test_flr_stale_walk` |
 | FLR done while 8 functions fill the completion buffer under AXI backpressure | within 600 cycles | 18 cycles | `test_flr_behind_other_drain` |
 | FLR done after a PF FLR with all 64 functions holding descriptors | within 600 cycles | 265 cycles | `test_flr_pf_many_held` |
-| FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 268 cycles | `test_flr_all_vfs_held` |
-| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 98.0% (reads) and 99.9% (writes) | `test_flr_all_vfs_pf_traffic` |
-| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.6%, writes 99.0% | `test_flr_share` |
-| Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 99.7% | `test_fault_storm_share` |
+| FLR done of each of 63 VFs holding descriptors, torn down in one cycle while the PF copies | within 600 cycles | every FLR done within 258 cycles | `test_flr_all_vfs_held` |
+| FLR of all 63 VFs at once while the PF copies both ways: FLR done, and the PF's share | within 600 cycles, at least 95% | every FLR done within 146 cycles, PF at 97.4% (reads) and 100.0% (writes) | `test_flr_all_vfs_pf_traffic` |
+| Other functions' share during one VF's FLR, weights 1 to 8 | at least 95% | reads 98.5%, writes 98.9% | `test_flr_share` |
+| Other functions' share while one VF overflows the fault log | at least 95% | 99.6% to 99.8% | `test_fault_storm_share` |
 | m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
 | m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
-| FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 27 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
-| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 602% reads, 610% writes (misses) | `test_fairness_translation_misses` |
-| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 51,333 cycles, 7,142 cycles (misses) | `test_quiet_function_noisy_walks` |
+| FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 26 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
+| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 336% reads, 351% writes (misses) | `test_fairness_translation_misses` |
+| Same, each page mapped just before its copy is posted | within 5% | 40.9% reads, 41.0% writes (misses) | `test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late` |
+| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 58,960 cycles, 11,705 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
-configuration and constraints with `make synth SYN_UNITS=<unit>`, bsp_msix (90,871 cells) has +116 ps, bsp_wr
+configuration and constraints with `make synth SYN_UNITS=<unit>`, bsp_msix (91,938 cells) has +61 ps, bsp_wr
 (76,374) +536 ps, bsp_cpl_move (33,943) +231 ps, bsp_cpl_drain (101,305) +224 ps, bsp_queue_track (45,495) +396 ps,
-bsp_queue_flags (93,789) +656 ps, bsp_sched_quota (39,984) +359 ps, bsp_xlat (204,226) +74 ps, bsp_func (85,924)
-+162 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_wr,
-bsp_cpl_move and bsp_cpl_drain figures come from this tree, and the bsp_msix figure from the tree before its PF
-event counts were widened from 4 to 8 bits. The others come from earlier trees, and bsp_xlat and bsp_func have
-changed since. The details are in `doc/synthesis.rst`.
+bsp_queue_flags (89,549) +576 ps, bsp_sched_quota (43,676) +306 ps, bsp_xlat (318,427) +94 ps, bsp_func (84,381)
++184 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_regs and
+bsp_queue_track figures come from earlier trees, and the others from RTL that is the same as this tree's. The
+weighted walker turns grew bsp_xlat from 204,226 cells, and their first version had -2,800 ps until its lowest-tag
+search became a balanced tree. The details are in `doc/synthesis.rst`.
 
 ## Verification
 
@@ -116,10 +119,10 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | --- | --- | --- | --- |
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
-| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 108 tests and the 5 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 28 and 21 |
-| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.5% of lines, 97.1% of branches, 9 of 9 cover points |
+| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 129 tests and the 8 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 31 and 22 |
+| Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.6% of lines, 97.1% of branches, 9 of 9 cover points |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 16 to 25 minutes | all 10 tasks passed in 936 s (depths in formal/sby/README.rst) |
+| SymbiYosys proofs, full set | `make formal` | no, about 16 to 25 minutes | on this tree the two xlat_barrier tasks passed, xlat_walk to depth 28 had not finished after 80 minutes and was stopped, and the other seven tasks were not run. All 10 passed in 936 s on the tree before the weighted walkers (depths in formal/sby/README.rst) |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
@@ -130,8 +133,10 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches, the macro-tile testbench and the CI
-proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 20 minutes, within the
-requirements' half hour: the testbench build took 369 s and the top-level tests 427 s. Each PASS or FAIL line gives
+proofs. In the CI run of this tree from a fresh clone on the 8-core machine, with one proof of the full set running
+beside it, `.ci/run` took 33 minutes, over the requirements' half hour: the testbench build took 672 s and the
+top-level tests 734 s. The two stale MSI-X translation tests (about 280 s each) and the page-mapping tests added
+most of the growth. Each PASS or FAIL line gives
 the test's wall time, and the run keeps the times in the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
@@ -175,30 +180,38 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.8% H2D and 91.8% D2H
-  (`test_throughput_translation_misses`), and 84.6% H2D and 84.3% D2H when each function's two streams walk
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.9% H2D and 87.8% D2H
+  (`test_throughput_translation_misses`), and 88.8% H2D and 82.9% D2H when each function's two streams walk
   consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). In both
   tests every page is mapped before the copies start. The table walks set the rate. In each measured window of
-  65,536 cycles the seven walkers open to copies made about 700 to 730 table reads, about all they can at the host
-  model's latency, and moved 1,730 to 1,860 pages. About 170 to 240 of the reads are of levels 2 and 1, which the
-  64-entry table-pointer cache does not keep for 128 streams. These figures rest on the level 0 fill placing the
-  next three valid leaves of each table read, so they hold only while the next pages are mapped when their table
-  is read. When each page is mapped just before its copy is posted, a level 0 read can place only the pages of
-  copies already queued. With three to six copies queued on each stream, 64 functions reach 70.1% H2D and 73.5%
-  D2H (`test_throughput_pages_mapped_late`, 70.1% to 72.1% and 72.0% to 74.0% on seeds 1 to 6, about 3.5 pages
-  for each level 0 read). With one copy queued behind the running one, they reach 47.7% H2D and 47.6% D2H
-  (`test_throughput_pages_mapped_one_ahead`, 47.6% to 48.8% and 47.6% to 48.3% on seeds 1 to 6, about 2 pages for
-  each level 0 read).
-- When the walkers set the rate, they are shared by function in turn without the weights, so with weights 1 to 8 the
-  worst share error is 602% for reads and 610% for writes against 5% (`test_fairness_translation_misses`). A waiting
-  function gets a walker before a second walk of any other function starts. Handing the walkers out by weight credit
-  brought the error to 303% for reads and 259% for writes, because a weight-1 function is owed about half a walk per
-  window, but it lowered the H2D rate under misses to 84.5% and slowed the quiet copy below to 8,679 cycles, so it
-  is not in the design.
+  65,536 cycles the seven walkers open to copies make about 700 to 730 table reads, about all they can at the host
+  model's latency. About 170 to 240 of the reads are of levels 2 and 1, which the 64-entry table-pointer cache does
+  not keep for 128 streams. These two figures move by several percent with small changes of read scheduling: the
+  same tests gave 89.9% and 91.2%, and 89.9% and 88.7%, on the tree with the weighted walkers but without the pool
+  waiter rule of the read round. They also rest on the level 0 fill placing the next three valid leaves of each
+  table read, so they hold only while the next pages are mapped when their table is read. When each page is mapped
+  just before its copy is posted, a level 0 read can place only the pages of copies already queued. With three to
+  six copies queued on each stream, 64 functions reach 70.1% H2D and 70.5% D2H
+  (`test_throughput_pages_mapped_late`, about 3.5 pages for each level 0 read, and 70.1% to 72.1% H2D and 72.0%
+  to 74.0% D2H on seeds 1 to 6 of the tree before the weighted walkers). With one copy queued behind the running
+  one, they reach 46.9% H2D and 47.4% D2H (`test_throughput_pages_mapped_one_ahead`, about 2 pages for each level
+  0 read, and 47.6% to 48.8% H2D and 47.6% to 48.3% D2H on seeds 1 to 6 of the tree before the weighted walkers).
+- When the walkers set the rate, the weighted shares are far from the 5% target. The walkers and the lookup places
+  are shared by start-time fair queueing on the weights, so each waiting flow gets walks in proportion to its
+  weight, but a weight-1 function moves only one to three pages in a 65,536-cycle window, so a single page is a
+  large part of its share. The worst share error is 336% for reads and 351% for writes when every block needs a
+  table read of its own (`test_fairness_translation_misses`), and 40.9% and 41.0% when each page is mapped just
+  before its copy is posted (`test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late`), where
+  the average share of each weight lies between 0.94 and 1.26 times its weighted share. With the walkers given
+  in turn without weights the errors were 602%, 610%, 125.0% and 110.7%. Two mends were tried, a weight credit
+  and then the fair queueing now in the design, so the target is listed as missed.
 - While 63 functions miss or fault on every page, a 256-byte copy on the 64th with its translations cached takes
-  7,142 cycles against 3,000 (`test_quiet_function_noisy_walks`). The test's log shows reads of the function's own
-  tables during its copies, so its leaves had been replaced by the other functions' fills, and each of its walks
-  waits for its turn. The test sets no LEAF_CAP, and a run with caps on the other functions was not made.
+  11,705 cycles against 3,000 (`test_quiet_function_noisy_walks`). Its leaves are replaced by the other functions'
+  fills, and each of its walks waits behind at most floor(s_f / s_g) + 1 walks of every other flow, as Translation
+  states, which is more than the one walk of every other function that the turns allowed before the weights
+  governed them (7,142 cycles then). On the tree that first had the weighted turns, seeds 1
+  to 5 gave 4,344 to 14,970 cycles, against 7,142 to 15,781 cycles before them. The test sets no LEAF_CAP, and a run with caps on the other
+  functions was not made.
 - A descriptor behind a failed one in the same queue, but copying in the other direction, stops issuing only when
   the queue halts, after the failed descriptor's record. The scheduler cannot tell the ring order of descriptors of
   different directions, because bsp_queue hands them over in two lists. Requests that the scheduler has already
@@ -217,8 +230,12 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   unmask of the mixed random test, up to twelve messages each needed a full walk, and the last arrived about 4,300
   cycles after the unmask.
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
-  minutes, 55 of them on bsp_queue_state, so the run misses its hour. bsp_xlat has not been synthesized since its
-  last changes.
+  minutes, 55 of them on bsp_queue_state, so the run misses its hour.
+- `.ci/run` took 33 minutes on the 8-core machine for this tree, over the half hour that CI aims at. The
+  top-level list now holds 137 tests, and the longest, the two stale MSI-X translation tests, run about 280 s each.
+- The full proof set (`make formal`) was not completed on this tree. Its xlat_walk task, bounded at depth 28,
+  had not finished after 80 minutes and was stopped, and the tasks after it did not run. On the tree before the
+  weighted walkers and the walker start changes all 10 tasks passed in 936 s.
 - `make pnr` has not passed. Its only run, of bsp_regs at the reduced size on a loaded machine, reached global routing
   with 15,710 cells and +343 ps of setup and +0.16 ps of hold slack over both corners, and was stopped
   after 52 minutes of detailed routing with 223 violations left in its second pass. The other seven units have not been
@@ -227,4 +244,4 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   The release checks on the synthesized netlist (one top-level test, and a start from X in Icarus that must leave
   reset with every control output known) have no target yet.
 - A lone function runs one descriptor per direction at a time, so the PF alone on many queues moves about a third of
-  the link rate (36.4% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
+  the link rate (35.9% reads, 30.7% writes in `test_flr_all_vfs_pf_traffic`). No target covers it.
