@@ -340,20 +340,20 @@
     flr_final();
   endtask
 
-  // Bus-master clear of the top eight VFs 0 to 600 cycles before NumVFs drops below them
-  task automatic test_vf_removal_during_bme_clear();
+  // Tear down the top eight VFs 0 to 600 cycles before NumVFs drops below them, then bring them back
+  task automatic removal_after_teardowns(bit flr, string what);
     set_budget(2_000_000);
     init_dut();
     flr_watch_on();
     tdrace_start(TdraceKept + 1, TdraceVfs);
 
-    // The clears on edges of their own, the removal on the last of them
+    // The teardowns on edges of their own, the removal on the last of them
     tdrace_pending = TdraceTargets + 1;
     for (int i = 0; i < TdraceTargets; i++) begin
       automatic int func = TdraceKept + 1 + i;
       automatic int delay = tdrace_delay(i);
       fork
-        later_teardown(func, TdraceSpread - delay, 0);
+        later_teardown(func, TdraceSpread - delay, flr);
       join_none
     end
     fork
@@ -361,8 +361,11 @@
     join_none
     while (tdrace_pending > 0) wait_cycles(1);
     for (int i = 0; i < TdraceTargets; i++)
-      tb_note($sformatf("f%0d: removed %0d cycles after its bus-master clear, %0d reads open then",
-                        TdraceKept + 1 + i, tdrace_delay(i), tdrace_open[TdraceKept + 1 + i]));
+      tb_note($sformatf("f%0d: removed %0d cycles after its %s, %0d reads open then",
+                        TdraceKept + 1 + i, tdrace_delay(i), what, tdrace_open[TdraceKept + 1 + i]));
+
+    // Every FLR still gets its done
+    if (flr) for (int f = TdraceKept + 1; f <= TdraceVfs; f++) flr_check(f);
 
     // Let every drain end, then bring the VFs back
     wait_targets_quiet(TdraceKept + 1, TdraceVfs);
@@ -374,39 +377,12 @@
     flr_final();
   endtask
 
-  // FLR of the top eight VFs 0 to 600 cycles before NumVFs drops below them
+  task automatic test_vf_removal_during_bme_clear();
+    removal_after_teardowns(0, "bus-master clear");
+  endtask
+
   task automatic test_vf_removal_during_flr();
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceKept + 1, TdraceVfs);
-
-    // The FLRs spread out, the removal on the last of them
-    tdrace_pending = TdraceTargets + 1;
-    for (int i = 0; i < TdraceTargets; i++) begin
-      automatic int func = TdraceKept + 1 + i;
-      automatic int delay = tdrace_delay(i);
-      fork
-        later_teardown(func, TdraceSpread - delay, 1);
-      join_none
-    end
-    fork
-      later_removal(TdraceKept + 1, TdraceSpread);
-    join_none
-    while (tdrace_pending > 0) wait_cycles(1);
-    for (int i = 0; i < TdraceTargets; i++)
-      tb_note($sformatf("f%0d: removed %0d cycles after its FLR, %0d reads open then",
-                        TdraceKept + 1 + i, tdrace_delay(i), tdrace_open[TdraceKept + 1 + i]));
-
-    // Every FLR still gets its done
-    for (int f = TdraceKept + 1; f <= TdraceVfs; f++) flr_check(f);
-    wait_targets_quiet(TdraceKept + 1, TdraceVfs);
-    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
-    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
-    wait_cycles(16);
-    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
-    check_all();
-    flr_final();
+    removal_after_teardowns(1, "FLR");
   endtask
 
   // NumVFs drops below the top eight VFs, and each gets an FLR 0 to 600 cycles later while its
