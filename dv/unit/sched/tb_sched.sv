@@ -1407,6 +1407,18 @@ module tb_sched;
       fail($sformatf("function 31 held %0d lines over its maximum 20", u_tags.lines_peak[31]));
   endtask
 
+  // Step until every listed slot has issued or the limit has passed
+  task automatic wait_issued(input int slots[$], input int limit, output int waited,
+                             output bit ended);
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      ended = 1'b1;
+      foreach (slots[i]) if (slot_issued[slots[i]] < 0) ended = 1'b0;
+    end while (!ended && waited < limit);
+  endtask
+
   // Functions whose next read can never be admitted wait without stopping the others
   task automatic test_quota_unreachable();
     int line_share, waited;
@@ -1440,13 +1452,7 @@ module tb_sched;
     end
 
     // Wait for every other function to finish its copies
-    waited = 0;
-    do begin
-      step();
-      waited++;
-      ended = 1'b1;
-      foreach (others[i]) if (slot_issued[others[i]] < 0) ended = 1'b0;
-    end while (!ended && waited < 40000);
+    wait_issued(others, 40000, waited, ended);
     $display("  other functions ended after %0d cycles", waited);
     if (!ended) fail("functions within their minimums stopped behind one that waits");
     if (first_read_cycle[0] != 0) fail("function 0 read past its minimum and the empty pool");
@@ -1487,13 +1493,7 @@ module tb_sched;
         add_desc(f, 0, 64'h0000_0200_0000_0000 + (64'(f) << 24) + 64'(i) * 64'h1000, 48'h0, 4096);
       end
     end
-    waited = 0;
-    do begin
-      step();
-      waited++;
-      ended = 1'b1;
-      foreach (kept[i]) if (slot_issued[kept[i]] < 0) ended = 1'b0;
-    end while (!ended && waited < 20000);
+    wait_issued(kept, 20000, waited, ended);
     $display("  functions 2 and 3 ended after %0d cycles", waited);
     if (!ended || waited > 5000)
       fail("functions within their minimums stopped behind a read that waits for the pool");
