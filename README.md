@@ -121,8 +121,8 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
 | Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 129 tests and the 8 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 31 and 22 |
 | Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.6% of lines, 97.1% of branches, 9 of 9 cover points |
-| SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass |
-| SymbiYosys proofs, full set | `make formal` | no, about 16 to 25 minutes | on this tree the two xlat_barrier tasks passed, xlat_walk to depth 28 had not finished after 80 minutes and was stopped, and the other seven tasks were not run. All 10 passed in 936 s on the tree before the weighted walkers (depths in formal/sby/README.rst) |
+| SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass, in 162 s two at a time |
+| SymbiYosys proofs, full set | `make formal` | no, about 40 minutes | all 10 tasks passed in 2,248 s, one at a time (depths, engines and times in formal/sby/README.rst) |
 | Planted faults of bsp_cpl, bsp_sched and bsp_xlat | `make mutants MUTANT_UNITS="cpl sched xlat"` | yes | all 12 rows killed |
 | Planted faults of the other units | `make mutants MUTANT_UNITS="regs queue wr msix func"` | no, one top-level build a row | see Mutants below |
 | Murphi models | `make model` | no | both pass (5 s and 30 s) |
@@ -233,9 +233,6 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   minutes, 55 of them on bsp_queue_state, so the run misses its hour.
 - `.ci/run` took 33 minutes on the 8-core machine for this tree, over the half hour that CI aims at. The
   top-level list now holds 137 tests, and the longest, the two stale MSI-X translation tests, run about 280 s each.
-- The full proof set (`make formal`) was not completed on this tree. Its xlat_walk task, bounded at depth 28,
-  had not finished after 80 minutes and was stopped, and the tasks after it did not run. On the tree before the
-  weighted walkers and the walker start changes all 10 tasks passed in 936 s.
 - `make pnr` has not passed. Its only run, of bsp_regs at the reduced size on a loaded machine, reached global routing
   with 15,710 cells and +343 ps of setup and +0.16 ps of hold slack over both corners, and was stopped
   after 52 minutes of detailed routing with 223 violations left in its second pass. The other seven units have not been
