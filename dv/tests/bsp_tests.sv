@@ -1415,5 +1415,6 @@ module bsp_tests;
 `include "dv/tests/bsp_tests_msixstale.sv"
 `include "dv/tests/bsp_tests_poolwait.sv"
 `include "dv/tests/bsp_tests_tdrace.sv"
+`include "dv/tests/bsp_tests_missrate.sv"
 
 endmodule

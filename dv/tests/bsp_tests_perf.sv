@@ -142,9 +142,10 @@
     tb_note($sformatf("%0d records, %0d with an error status", record_log.size(), bad));
   endtask
 
-  // Rate per direction over one window
+  // Rate per direction over one window, with held naming the directions that must reach the
+  // target (bit 0 H2D, bit 1 D2H)
   task automatic measure_rates(input longint unsigned from, input string label,
-                               output int first_bin);
+                               output int first_bin, input bit [1:0] held = 2'b11);
     longint unsigned capacity = longint'(DataBytes) * PerfWindow;
     string names[2] = '{"h2d", "d2h"};
     first_bin = int'((from + PerfBin - 1) / PerfBin);
@@ -154,7 +155,7 @@
                   real'(capacity);
       tb_note($sformatf("measure: %s_%s_rate %0.1f%% (target >= %0.0f%%)", label, names[write],
                         rate, PerfRateTarget));
-      if (rate < PerfRateTarget)
+      if (held[write] && rate < PerfRateTarget)
         tb_error($sformatf("%s rate %0.1f%% below %0.0f%% over cycles %0d to %0d", names[write],
                            rate, PerfRateTarget, first_bin * PerfBin,
                            (first_bin + PerfWindowBins) * PerfBin));
@@ -268,7 +269,7 @@
 
   // Ring every queue, wait for the first blocks, then measure one window of translation misses
   task automatic run_miss_window(input int funcs, input int posted, input string name,
-                                 input string label);
+                                 input string label, input bit [1:0] held = 2'b11);
     int first_bin;
     int walks[4] = '{0, 0, 0, 0};
     int level[addr_t];
@@ -286,7 +287,7 @@
     wait_first_records(funcs, 2, 1, 100_000);
     tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
                       cycle - doorbells_at));
-    measure_rates(cycle, name, first_bin);
+    measure_rates(cycle, name, first_bin, held);
     note_spread(first_bin, funcs, label);
 
     // Count table reads in the window by level, against the pages it moved
@@ -308,18 +309,13 @@
     expect_clean_run();
   endtask
 
-  // Sequential 4 KiB blocks on 4 KiB leaves, each block on a page no copy touched before
-  task automatic test_throughput_translation_misses();
-    int funcs = 64;
-    int log2 = 6;
-    int posted = (1 << log2) - 2;
-    set_budget(1_500_000);
+  // Bring up every function with its data on 4 KiB leaves, then warm the ring pages with a short
+  // copy on the last data page, which the blocks never use
+  task automatic warm_miss_rings(input int funcs, input int log2);
     init_dut();
     model_off();
     bsp_tb_top.u_axi.check_targets = 0;
     for (int f = 0; f < funcs; f++) bring_up(f, 2, 0, 0, log2);
-
-    // Warm the ring pages with a short copy on the last data page, which the blocks never use
     for (int f = 0; f < funcs; f++) begin
       post_load(f, 0, DIR_H2D, data_base(f) + DataSpan - 64'h1000, 0, 64);
       post_load(f, 1, DIR_D2H, data_base(f) + DataSpan - 64'h1000, 64'h1_0000, 64);
@@ -328,8 +324,10 @@
     end
     wait_first_records(funcs, 2, 0, 200_000);
     tb_note("ring translations warm");
+  endtask
 
-    // Queue H2D blocks from the bottom of the span, D2H blocks from its middle
+  // Queue H2D blocks from the bottom of the span, D2H blocks from its middle
+  function automatic void queue_miss_blocks(int funcs, int posted);
     for (int f = 0; f < funcs; f++)
       for (int n = 0; n < posted; n++) begin
         addr_t page = addr_t'(n) * 64'h1000;
@@ -338,6 +336,16 @@
         post_load(f, 1, DIR_D2H, data_base(f) + DataSpan / 2 + page, 64'h1_0000 + block, 4096);
       end
     tb_note($sformatf("%0d new pages queued against a 1024-entry leaf cache", funcs * 2 * posted));
+  endfunction
+
+  // Sequential 4 KiB blocks on 4 KiB leaves, each block on a page no copy touched before
+  task automatic test_throughput_translation_misses();
+    int funcs = 64;
+    int log2 = 6;
+    int posted = (1 << log2) - 2;
+    set_budget(1_500_000);
+    warm_miss_rings(funcs, log2);
+    queue_miss_blocks(funcs, posted);
     run_miss_window(funcs, posted, "xlat_miss", "translation misses");
   endtask
 
