@@ -6,6 +6,9 @@
   localparam int LateLog2 = 6;
   localparam int LateRefill = 3;
   localparam int LateDepth = 6;
+  localparam int SteadyRefill = 2;
+  localparam int SteadyCopies = 2;
+  localparam int SteadyLimit = 400_000;
   localparam int OneAheadRefill = 1;
   localparam int OneAheadDepth = 2;
   localparam int LateStart = 4000;
@@ -82,6 +85,22 @@
       wait_cycles(32);
     end
     late_active = 0;
+  endtask
+
+  // Wait until every stream has finished count copies
+  task automatic wait_late_done(input int funcs, input int queue_count, input int count,
+                                input longint unsigned limit);
+    longint unsigned stop = cycle + limit;
+    int behind;
+    do begin
+      wait_cycles(256);
+      behind = 0;
+      for (int f = 0; f < funcs; f++)
+        for (int q = 0; q < queue_count; q++) if (late_done[f * 16 + q] < count) behind++;
+    end while (behind > 0 && cycle < stop);
+    if (behind > 0)
+      tb_error($sformatf("%0d streams finished fewer than %0d copies in %0d cycles", behind, count,
+                         limit));
   endtask
 
   // Finish one short copy on every queue so that the ring pages are cached
@@ -165,11 +184,14 @@
     end
   endfunction
 
-  // Weights 1 to 8, one stream per function, every copy on a page mapped just before it
-  task automatic late_fairness(input dir_e dir);
+  // Weights 1 to 8, one stream per function, every copy on a page mapped just before it. With
+  // settle at 0 the windows open LateStart cycles after the first doorbells, otherwise once every
+  // stream has finished settle copies
+  task automatic late_fairness(input dir_e dir, input string prefix, input int refill,
+                               input int settle);
     int funcs = 64;
     bit write = dir == DIR_D2H;
-    string label = write ? "late_write" : "late_read";
+    string label = {prefix, write ? "_write" : "_read"};
     int first_bin;
     longint unsigned rung;
     longint unsigned span_start;
@@ -190,9 +212,14 @@
     reg_expect(0, 1, int'(bsp_dpi_mg_func(16, MfWeightReg)), 4, 1, 64'hff, "weight of f16");
     warm_late_rings(funcs, 1);
 
-    // Run the streams and measure two windows after the start
-    start_late(funcs, 1, LateRefill, LateDepth, rung);
-    first_bin = int'((rung + LateStart + PerfBin - 1) / PerfBin);
+    // Run the streams and measure two windows
+    start_late(funcs, 1, refill, LateDepth, rung);
+    if (settle > 0) begin
+      wait_late_done(funcs, 1, settle, SteadyLimit);
+      tb_note($sformatf("every stream has finished %0d copies, %0d cycles after the doorbells",
+                        settle, cycle - rung));
+      first_bin = int'((cycle + PerfBin - 1) / PerfBin);
+    end else first_bin = int'((rung + LateStart + PerfBin - 1) / PerfBin);
     span_start = longint'(first_bin) * PerfBin;
     tb_note($sformatf("windows from cycle %0d and %0d, %0d cycles each", span_start,
                       span_start + LateGapBins * PerfBin, PerfWindow));
@@ -207,11 +234,20 @@
   endtask
 
   task automatic test_fairness_pages_mapped_late();
-    late_fairness(DIR_H2D);
+    late_fairness(DIR_H2D, "late", LateRefill, 0);
   endtask
 
   task automatic test_fairness_writes_pages_mapped_late();
-    late_fairness(DIR_D2H);
+    late_fairness(DIR_D2H, "late", LateRefill, 0);
+  endtask
+
+  // Windows opened once the start has passed, queues topped up at two copies or fewer
+  task automatic test_fairness_steady_pages_mapped_late();
+    late_fairness(DIR_H2D, "steady", SteadyRefill, SteadyCopies);
+  endtask
+
+  task automatic test_fairness_writes_steady_pages_mapped_late();
+    late_fairness(DIR_D2H, "steady", SteadyRefill, SteadyCopies);
   endtask
 
   // Both directions on 64 functions, every copy on a page mapped just before it
@@ -249,5 +285,8 @@
 
   `BSP_TEST("test_fairness_pages_mapped_late", test_fairness_pages_mapped_late)
   `BSP_TEST("test_fairness_writes_pages_mapped_late", test_fairness_writes_pages_mapped_late)
+  `BSP_TEST("test_fairness_steady_pages_mapped_late", test_fairness_steady_pages_mapped_late)
+  `BSP_TEST("test_fairness_writes_steady_pages_mapped_late",
+            test_fairness_writes_steady_pages_mapped_late)
   `BSP_TEST("test_throughput_pages_mapped_late", test_throughput_pages_mapped_late)
   `BSP_TEST("test_throughput_pages_mapped_one_ahead", test_throughput_pages_mapped_one_ahead)

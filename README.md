@@ -93,6 +93,7 @@ misses its target is also in the known-issues list below.
 | FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 26 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
 | Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 336% reads, 351% writes (misses) | `test_fairness_translation_misses` |
 | Same, each page mapped just before its copy is posted | within 5% | 40.9% reads, 41.0% writes (misses) | `test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late` |
+| Same, windows opened once every stream has finished two copies, each stream topped up when it holds two or fewer | within 5% | 10.2% reads, 9.0% writes (misses) | `test_fairness_steady_pages_mapped_late`, `test_fairness_writes_steady_pages_mapped_late` |
 | First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 58,960 cycles, 11,705 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
