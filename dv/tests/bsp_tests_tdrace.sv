@@ -87,6 +87,18 @@
     tdrace_pending--;
   endtask
 
+  // Start a later teardown of each of the eight VFs from first_target on, tdrace_delay cycles
+  // from now, or that many cycles before TdraceSpread when ahead is set
+  task automatic fork_later_teardowns(input int first_target, input bit ahead, input bit use_flr);
+    for (int i = 0; i < TdraceTargets; i++) begin
+      automatic int func = first_target + i;
+      automatic int cycles = ahead ? TdraceSpread - tdrace_delay(i) : tdrace_delay(i);
+      fork
+        later_teardown(func, cycles, use_flr);
+      join_none
+    end
+  endtask
+
   // Request the FLR twice, the second time while the first drains
   task automatic flr_twice(input int func, input int gap);
     bsp_tb_top.u_sb.flr(func);
@@ -108,14 +120,17 @@
     add_copy(func, queue, DIR_D2H, 2048 + rng.below(4096), 1, 1, rng.below(64), rng.below(64), 1);
   endfunction
 
-  // The PF and VFs 1 to 20 copy both ways on every queue. The targets' data reads are answered
-  // late, so that their teardowns drain for a while.
-  task automatic tdrace_start(input int first_target, input int last_target,
-                              input int queue_count = TdraceQueues);
+  // After reset the PF and VFs 1 to 20 copy both ways on every queue. The targets' data reads are
+  // answered late, so that their teardowns drain for a while.
+  task automatic tdrace_start(input longint unsigned budget, input int first_target,
+                              input int last_target, input int queue_count = TdraceQueues);
     longint unsigned stop;
     longint unsigned rung_at;
     int started;
     int count = last_target - first_target + 1;
+    set_budget(budget);
+    init_dut();
+    flr_watch_on();
     for (int f = first_target; f <= last_target; f++)
       bsp_tb_top.u_host.range_latency(func_pa(f) + 64'h0400_0000, DataSpan,
                                       TdraceSlowLatency);
@@ -241,6 +256,14 @@
     tb_note($sformatf("f%0d %s: %0d registers away from their reset values", func, what, wrong));
   endtask
 
+  // Wait for MMIO, expect reset values, and forget the VF's copies
+  task automatic expect_torn_down(input int func, input int queue_count,
+                                  input longint unsigned open_limit, input string what);
+    wait_mmio_open(func, open_limit, what);
+    expect_reset_state(func, queue_count, what);
+    tdrace_forget(func);
+  endtask
+
   // Answer every read at the usual latency and lift the targets' tag cap
   task automatic tdrace_release(input int first_target, input int last_target);
     bsp_tb_top.u_host.latency_ranges.delete();
@@ -252,11 +275,8 @@
   // Check each target once its teardown is over, then run it again from reset values
   task automatic tdrace_recover(input int first_target, input int last_target,
                                 input longint unsigned open_limit, input string what);
-    for (int f = first_target; f <= last_target; f++) begin
-      wait_mmio_open(f, open_limit, what);
-      expect_reset_state(f, TdraceQueues, what);
-      tdrace_forget(f);
-    end
+    for (int f = first_target; f <= last_target; f++)
+      expect_torn_down(f, TdraceQueues, open_limit, what);
     tdrace_release(first_target, last_target);
     for (int f = first_target; f <= last_target; f++) bsp_tb_top.u_sb.set_bme(f, 1);
     wait_cycles(16);
@@ -280,82 +300,65 @@
     wait_cycles(int'(FlrDoneLimit) + 2000);
   endtask
 
-  // Bus-master clear of eight VFs, each followed by its FLR 0 to 600 cycles later
-  task automatic test_flr_during_bme_clear();
+  // A bus-master clear and an FLR of eight VFs 0 to 600 cycles apart, the clear first unless
+  // flr_first is set
+  task automatic paired_teardowns(input bit flr_first);
     int last = TdraceFirst + TdraceTargets - 1;
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceFirst, last);
+    tdrace_start(2_000_000, TdraceFirst, last);
 
     // Clear each target on its own edge, because bits of sb_bme_i written from concurrent calls
-    // at one edge can overwrite each other
+    // at one edge can overwrite each other. FLRs that come first all land in one cycle.
     tdrace_pending = TdraceTargets;
     for (int i = 0; i < TdraceTargets; i++) begin
       automatic int func = TdraceFirst + i;
       automatic int delay = tdrace_delay(i);
       automatic int stagger = i;
       fork
-        clear_then_flr(func, stagger, delay);
+        if (flr_first) flr_then_clear(func, delay);
+        else clear_then_flr(func, stagger, delay);
       join_none
     end
     while (tdrace_pending > 0) wait_cycles(1);
     for (int i = 0; i < TdraceTargets; i++)
-      tb_note($sformatf("f%0d: FLR %0d cycles after its bus-master clear, %0d reads open then",
-                        TdraceFirst + i, tdrace_delay(i), tdrace_open[TdraceFirst + i]));
+      tb_note($sformatf("f%0d: %s %0d cycles after its %s, %0d reads open then", TdraceFirst + i,
+                        teardown_name(!flr_first), tdrace_delay(i), teardown_name(flr_first),
+                        tdrace_open[TdraceFirst + i]));
 
-    // Each FLR done in its bound, then scrubbed state and copies once bus mastering is back
+    // Each FLR done in its bound, then scrubbed state and copies once bus mastering is back. A
+    // clear that comes after FLR done starts a teardown of its own, so MMIO may wait for it.
     for (int f = TdraceFirst; f <= last; f++) flr_check(f);
-    tdrace_recover(TdraceFirst, last, int'(FlrDoneLimit), "after FLR done");
+    tdrace_recover(TdraceFirst, last, flr_first ? 2 * int'(FlrDoneLimit) : int'(FlrDoneLimit),
+                   "after FLR done");
     check_all();
     flr_final();
   endtask
 
-  // FLR of eight VFs, each followed by its bus-master clear 0 to 600 cycles later
+  task automatic test_flr_during_bme_clear();
+    paired_teardowns(0);
+  endtask
+
   task automatic test_bme_clear_during_flr();
-    int last = TdraceFirst + TdraceTargets - 1;
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceFirst, last);
+    paired_teardowns(1);
+  endtask
 
-    // Every FLR in one cycle, then the clears on edges of their own
-    tdrace_pending = TdraceTargets;
-    for (int i = 0; i < TdraceTargets; i++) begin
-      automatic int func = TdraceFirst + i;
-      automatic int delay = tdrace_delay(i);
-      fork
-        flr_then_clear(func, delay);
-      join_none
-    end
-    while (tdrace_pending > 0) wait_cycles(1);
-    for (int i = 0; i < TdraceTargets; i++)
-      tb_note($sformatf("f%0d: bus-master clear %0d cycles after its FLR, %0d reads open then",
-                        TdraceFirst + i, tdrace_delay(i), tdrace_open[TdraceFirst + i]));
-
-    // A clear that comes after FLR done starts a teardown of its own, so MMIO may wait for it
-    for (int f = TdraceFirst; f <= last; f++) flr_check(f);
-    tdrace_recover(TdraceFirst, last, 2 * int'(FlrDoneLimit), "after FLR done");
+  // Let every drain end, then bring the removed VFs back and copy again
+  task automatic rejoin_removed();
+    wait_targets_quiet(TdraceKept + 1, TdraceVfs);
+    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
+    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
+    wait_cycles(16);
+    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
     check_all();
     flr_final();
   endtask
 
   // Tear down the top eight VFs 0 to 600 cycles before NumVFs drops below them, then bring them back
   task automatic removal_after_teardowns(bit flr, string what);
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceKept + 1, TdraceVfs);
+    tdrace_start(2_000_000, TdraceKept + 1, TdraceVfs);
 
     // The teardowns on edges of their own, the removal on the last of them
     tdrace_pending = TdraceTargets + 1;
-    for (int i = 0; i < TdraceTargets; i++) begin
-      automatic int func = TdraceKept + 1 + i;
-      automatic int delay = tdrace_delay(i);
-      fork
-        later_teardown(func, TdraceSpread - delay, flr);
-      join_none
-    end
+    fork_later_teardowns(TdraceKept + 1, 1, flr);
     fork
       later_removal(TdraceKept + 1, TdraceSpread);
     join_none
@@ -367,14 +370,8 @@
     // Every FLR still gets its done
     if (flr) for (int f = TdraceKept + 1; f <= TdraceVfs; f++) flr_check(f);
 
-    // Let every drain end, then bring the VFs back
-    wait_targets_quiet(TdraceKept + 1, TdraceVfs);
-    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
-    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
-    wait_cycles(16);
-    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
-    check_all();
-    flr_final();
+    // Bring the VFs back once their drains end
+    rejoin_removed();
   endtask
 
   task automatic test_vf_removal_during_bme_clear();
@@ -388,32 +385,17 @@
   // NumVFs drops below the top eight VFs, and each gets an FLR 0 to 600 cycles later while its
   // removal drains
   task automatic test_flr_during_vf_removal();
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceKept + 1, TdraceVfs);
+    tdrace_start(2_000_000, TdraceKept + 1, TdraceVfs);
     tdrace_pending = TdraceTargets + 1;
     fork
       later_removal(TdraceKept + 1, 0);
     join_none
-    for (int i = 0; i < TdraceTargets; i++) begin
-      automatic int func = TdraceKept + 1 + i;
-      automatic int delay = tdrace_delay(i);
-      fork
-        later_teardown(func, delay, 1);
-      join_none
-    end
+    fork_later_teardowns(TdraceKept + 1, 0, 1);
     while (tdrace_pending > 0) wait_cycles(1);
 
     // A VF that is not enabled still gets its FLR done
     for (int f = TdraceKept + 1; f <= TdraceVfs; f++) flr_check(f);
-    wait_targets_quiet(TdraceKept + 1, TdraceVfs);
-    tb_note($sformatf("NumVFs %0d to %0d", TdraceKept, TdraceVfs));
-    bsp_tb_top.u_sb.set_vfs(1, TdraceVfs);
-    wait_cycles(16);
-    tdrace_recover(TdraceKept + 1, TdraceVfs, 200, "after joining again");
-    check_all();
-    flr_final();
+    rejoin_removed();
   endtask
 
   // Teardowns of other VFs while function invalidations of f1 fill the command queue and wait on
@@ -500,9 +482,7 @@
     clear_host_errors();
     tdrace_release(2, 5);
     for (int f = 2; f <= 5; f += 3) begin
-      wait_mmio_open(f, 200, "after its teardown");
-      expect_reset_state(f, 2, "after its teardown");
-      tdrace_forget(f);
+      expect_torn_down(f, 2, 200, "after its teardown");
       tdrace_rerun(f, 2);
     end
     expect_halt(3, 0, ST_GATE_DROP);
@@ -532,10 +512,7 @@
   task automatic test_vf_rejoin_during_removal_drain();
     longint unsigned removed_at;
     longint unsigned rejoined_at;
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceKept + 1, TdraceVfs);
+    tdrace_start(2_000_000, TdraceKept + 1, TdraceVfs);
     for (int f = TdraceKept + 1; f <= TdraceVfs; f++)
       tdrace_open[f] = bsp_tb_top.u_host.open_reads(f);
     tb_note($sformatf("NumVFs %0d to %0d", TdraceVfs, TdraceKept));
@@ -620,10 +597,7 @@
     int last = 4;
     longint unsigned overflow;
     int status;
-    set_budget(1_500_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(first, last, TdraceToggleQueues);
+    tdrace_start(1_500_000, first, last, TdraceToggleQueues);
     log_entries.delete();
     tdrace_popping = 1;
     fork
@@ -703,10 +677,7 @@
   task automatic test_flr_joined_during_drain();
     int first = 2;
     int last = 4;
-    set_budget(1_500_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(first, last, TdraceToggleQueues);
+    tdrace_start(1_500_000, first, last, TdraceToggleQueues);
 
     // FLR of each, then the second rising edge
     tdrace_pending = last - first + 1;
@@ -745,9 +716,7 @@
     // Scrubbed, and copies run again
     tdrace_release(first, last);
     for (int f = first; f <= last; f++) begin
-      wait_mmio_open(f, 200, "after FLR done");
-      expect_reset_state(f, TdraceToggleQueues, "after FLR done");
-      tdrace_forget(f);
+      expect_torn_down(f, TdraceToggleQueues, 200, "after FLR done");
       tdrace_rerun(f, TdraceToggleQueues);
     end
     wait_records(400_000);
@@ -1122,10 +1091,7 @@
   // PF FLR while the bus-master clears of eight VFs drain
   task automatic test_pf_flr_during_bme_clear();
     int last = TdraceFirst + TdraceTargets - 1;
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceFirst, last);
+    tdrace_start(2_000_000, TdraceFirst, last);
 
     // Clear the targets on edges of their own, then the PF FLR as the controller applies it
     for (int f = TdraceFirst; f <= last; f++) begin
@@ -1143,18 +1109,9 @@
   // FLRs of eight VFs 0 to 600 cycles before a PF FLR, each answered by an FLR done of its own
   task automatic test_pf_flr_during_vf_flr();
     int last = TdraceFirst + TdraceTargets - 1;
-    set_budget(2_000_000);
-    init_dut();
-    flr_watch_on();
-    tdrace_start(TdraceFirst, last);
+    tdrace_start(2_000_000, TdraceFirst, last);
     tdrace_pending = TdraceTargets;
-    for (int i = 0; i < TdraceTargets; i++) begin
-      automatic int func = TdraceFirst + i;
-      automatic int delay = tdrace_delay(i);
-      fork
-        later_teardown(func, TdraceSpread - delay, 1);
-      join_none
-    end
+    fork_later_teardowns(TdraceFirst, 1, 1);
     wait_cycles(TdraceSpread);
     tb_note("PF FLR with every enable cleared");
     bsp_tb_top.u_sb.flr_pf_clear_all();
@@ -1200,11 +1157,8 @@
       bsp_tb_top.u_sb.set_msix(f, 1, 0);
     end
     wait_cycles(16);
-    for (int f = 0; f <= TdraceVfs; f++) begin
-      wait_mmio_open(f, 200, "after the PF FLR");
-      expect_reset_state(f, f == 0 ? 2 : TdraceQueues, "after the PF FLR");
-      tdrace_forget(f);
-    end
+    for (int f = 0; f <= TdraceVfs; f++)
+      expect_torn_down(f, f == 0 ? 2 : TdraceQueues, 200, "after the PF FLR");
     for (int f = first_target; f <= last_target; f++)
       reg_write(0, 1, int'(bsp_dpi_mg_func(f, MfTagQuotaReg)),
                 longint'(bsp_dpi_tag_quota(2, 216)), 4);
@@ -1370,11 +1324,7 @@
     // Every fault status back at zero, and copies run again
     clear_host_errors();
     bsp_tb_top.u_host.latency_ranges.delete();
-    for (int f = 1; f <= FailVfs; f++) begin
-      wait_mmio_open(f, 200, "after its teardown");
-      expect_reset_state(f, 1, "after its teardown");
-      tdrace_forget(f);
-    end
+    for (int f = 1; f <= FailVfs; f++) expect_torn_down(f, 1, 200, "after its teardown");
     for (int f = 5; f <= 8; f++) bsp_tb_top.u_sb.set_bme(f, 1);
     wait_cycles(16);
     for (int f = 1; f <= FailVfs; f++) tdrace_rerun(f, 1);
