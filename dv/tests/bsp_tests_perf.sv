@@ -308,6 +308,19 @@
     expect_clean_run();
   endtask
 
+  // Run a short copy each way on the last data page of every function, so that its ring pages
+  // are translated before the load starts
+  task automatic warm_ring_pages(input int funcs);
+    for (int f = 0; f < funcs; f++) begin
+      post_load(f, 0, DIR_H2D, data_base(f) + DataSpan - 64'h1000, 0, 64);
+      post_load(f, 1, DIR_D2H, data_base(f) + DataSpan - 64'h1000, 64'h1_0000, 64);
+      ring_doorbell(f, 0);
+      ring_doorbell(f, 1);
+    end
+    wait_first_records(funcs, 2, 0, 200_000);
+    tb_note("ring translations warm");
+  endtask
+
   // Sequential 4 KiB blocks on 4 KiB leaves, each block on a page no copy touched before
   task automatic test_throughput_translation_misses();
     int funcs = 64;
@@ -319,15 +332,8 @@
     bsp_tb_top.u_axi.check_targets = 0;
     for (int f = 0; f < funcs; f++) bring_up(f, 2, 0, 0, log2);
 
-    // Warm the ring pages with a short copy on the last data page, which the blocks never use
-    for (int f = 0; f < funcs; f++) begin
-      post_load(f, 0, DIR_H2D, data_base(f) + DataSpan - 64'h1000, 0, 64);
-      post_load(f, 1, DIR_D2H, data_base(f) + DataSpan - 64'h1000, 64'h1_0000, 64);
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    wait_first_records(funcs, 2, 0, 200_000);
-    tb_note("ring translations warm");
+    // Warm the ring pages on the last data page, which the blocks never use
+    warm_ring_pages(funcs);
 
     // Queue H2D blocks from the bottom of the span, D2H blocks from its middle
     for (int f = 0; f < funcs; f++)

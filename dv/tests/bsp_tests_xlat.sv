@@ -332,15 +332,8 @@
                   addr_t'(posted) * 64'h1000, 2, 1, 1);
     end
 
-    // Warm the ring pages with a short copy on a data page that the streams never use
-    for (int f = 0; f < funcs; f++) begin
-      post_load(f, 0, DIR_H2D, data_base(f) + DataSpan - 64'h1000, 0, 64);
-      post_load(f, 1, DIR_D2H, data_base(f) + DataSpan - 64'h1000, 64'h1_0000, 64);
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    wait_first_records(funcs, 2, 0, 200_000);
-    tb_note("ring translations warm");
+    // Warm the ring pages on a data page that the streams never use
+    warm_ring_pages(funcs);
 
     // Walk each stream up through consecutive new pages
     for (int f = 0; f < funcs; f++) begin
