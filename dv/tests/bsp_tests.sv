@@ -135,12 +135,17 @@ module bsp_tests;
   // Reset and wait for the block to accept requests
   longint unsigned ready_cycle;
 
-  task automatic init_dut();
+  // Forget the tables, queues and addresses so far, and give the fresh model the sideband
+  function automatic void start_over();
     clear_state();
     bsp_tb_top.u_sb.mirror();
     queues.delete();
     host_next.delete();
     dev_next.delete();
+  endfunction
+
+  task automatic init_dut();
+    start_over();
     data_mapped.delete();
     identity_data.delete();
     bsp_tb_top.reset_dut(16);
@@ -724,31 +729,40 @@ module bsp_tests;
     check_all();
   endtask
 
-  // Reset under traffic, then an access in the first cycle after initialization
-  task automatic test_reset_mid_traffic();
+  // Read the block ID after a reset
+  task automatic expect_block_id();
     longint unsigned data;
     int status;
-    set_budget(200_000);
-    init_dut();
-    for (int f = 0; f < 3; f++) bring_up(f, 2, 0);
-    for (int f = 0; f < 3; f++)
+    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
+    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
+      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+  endtask
+
+  // Copy both ways on each queue of the first functions, reset the block in the middle, write in
+  // the first ready cycle and read the block ID
+  task automatic reset_under_traffic(input int funcs, input int run_cycles,
+                                     input longint unsigned value, input int reset_cycles,
+                                     input string what);
+    for (int f = 0; f < funcs; f++) bring_up(f, 2, 0);
+    for (int f = 0; f < funcs; f++)
       for (int q = 0; q < 2; q++) begin
         add_copy(f, q, q == 0 ? DIR_H2D : DIR_D2H, 16384, 1, 1, 3, 7);
         ring_doorbell(f, q);
       end
-    wait_cycles(3500);
-    tb_note("reset under traffic");
-    first_cycle_access(64'h0000_0077_0000_2200);
-    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
-    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
-      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+    wait_cycles(run_cycles);
+    tb_note(what);
+    first_cycle_access(value, reset_cycles);
+    expect_block_id();
+  endtask
+
+  // Reset under traffic, then an access in the first cycle after initialization
+  task automatic test_reset_mid_traffic();
+    set_budget(200_000);
+    init_dut();
+    reset_under_traffic(3, 3500, 64'h0000_0077_0000_2200, 16, "reset under traffic");
 
     // Start over and copy again
-    clear_state();
-    bsp_tb_top.u_sb.mirror();
-    queues.delete();
-    host_next.delete();
-    dev_next.delete();
+    start_over();
     bring_up(1, 1, 0);
     add_copy(1, 0, DIR_H2D, 4096);
     ring_doorbell(1, 0);

@@ -43,8 +43,6 @@
   // Staging filled behind a stalled data channel, before and after a reset taken with it full
   task automatic test_d2h_staging_stall();
     int funcs[$] = '{0, 3};
-    longint unsigned data;
-    int status;
     set_budget(600_000);
     init_dut();
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
@@ -67,16 +65,10 @@
     bsp_tb_top.u_host.data_stall_pct = 100;
     first_cycle_access(64'h0000_0066_0000_3300);
     bsp_tb_top.u_host.data_stall_pct = 0;
-    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
-    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
-      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+    expect_block_id();
 
     // Start over and fill the staging again from its reset state
-    clear_state();
-    bsp_tb_top.u_sb.mirror();
-    queues.delete();
-    host_next.delete();
-    dev_next.delete();
+    start_over();
     data_mapped.delete();
     identity_data.delete();
     enable_function(0);

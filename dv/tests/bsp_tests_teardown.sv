@@ -356,29 +356,12 @@
 
   // Reset held over one rising edge under traffic on two functions
   task automatic test_reset_one_edge();
-    longint unsigned data;
-    int status;
     set_budget(60_000);
     init_dut();
-    for (int f = 0; f < 2; f++) bring_up(f, 2, 0);
-    for (int f = 0; f < 2; f++)
-      for (int q = 0; q < 2; q++) begin
-        add_copy(f, q, q == 0 ? DIR_H2D : DIR_D2H, 16384, 1, 1, 3, 7);
-        ring_doorbell(f, q);
-      end
-    wait_cycles(2500);
-    tb_note("reset low over one rising edge");
-    first_cycle_access(64'h0000_0066_0000_3300, 1);
-    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
-    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
-      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+    reset_under_traffic(2, 2500, 64'h0000_0066_0000_3300, 1, "reset low over one rising edge");
 
     // Start over and copy again on both functions
-    clear_state();
-    bsp_tb_top.u_sb.mirror();
-    queues.delete();
-    host_next.delete();
-    dev_next.delete();
+    start_over();
     for (int f = 0; f < 2; f++) bring_up(f, 1, 0);
     add_copy(0, 0, DIR_D2H, 4096);
     add_copy(1, 0, DIR_H2D, 4096);
