@@ -140,10 +140,8 @@
                n == count - 1);
   endfunction
 
-  // Function 0 gets MIN 4 lines from an empty pool while five others copy
-  task automatic test_quota_unreachable_read();
-    int others[$] = '{1, 2, 3, 4, 5};
-    int everyone[$] = '{0, 1, 2, 3, 4, 5};
+  // Six functions in bypass with slow reads, each with its own minimums and the largest maximums
+  task automatic quota_start(input int tag_min, input int line_min[6]);
     set_budget(120_000);
     init_dut();
     fork
@@ -153,8 +151,15 @@
     bsp_tb_top.u_host.latency_jitter = 500;
     for (int f = 0; f < 6; f++) begin
       bring_up(f, 1, 0, 1, 6);
-      set_quotas(f, 2, 216, f == 0 ? 4 : f == 1 ? 112 : 111, 1024);
+      set_quotas(f, tag_min, 216, line_min[f], 1024);
     end
+  endtask
+
+  // Function 0 gets MIN 4 lines from an empty pool while five others copy
+  task automatic test_quota_unreachable_read();
+    int others[$] = '{1, 2, 3, 4, 5};
+    int everyone[$] = '{0, 1, 2, 3, 4, 5};
+    quota_start(2, '{4, 112, 111, 111, 111, 111});
     expect_overcommit(0);
 
     // Give f0 two copies of 4 lines, then copies whose reads need up to 9
@@ -184,17 +189,7 @@
     int others[$] = '{1, 2, 3, 4, 5};
     int everyone[$] = '{0, 1, 2, 3, 4, 5};
     longint unsigned start;
-    set_budget(120_000);
-    init_dut();
-    fork
-      watch_data_reads();
-    join_none
-    bsp_tb_top.u_host.latency = 400;
-    bsp_tb_top.u_host.latency_jitter = 500;
-    for (int f = 0; f < 6; f++) begin
-      bring_up(f, 1, 0, 1, 6);
-      set_quotas(f, 108, 216, 512, 1024);
-    end
+    quota_start(108, '{512, 512, 512, 512, 512, 512});
     expect_overcommit(1);
     for (int f = 0; f < 6; f++) add_unaligned_copies(f, 20);
     for (int f = 0; f < 6; f++) ring_doorbell(f, 0);
