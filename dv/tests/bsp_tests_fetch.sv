@@ -272,6 +272,25 @@
     end
   endfunction
 
+  // Reset, ring the ring functions and find those whose fetches still wait. With fewer than two
+  // cold and two warm ones the stimulus missed, so the walk load is stopped for the test to end.
+  task automatic start_waiting_fetches(input bit watch_flr, output int cold[$],
+                                       output int warm[$], output bit found);
+    set_budget(600_000);
+    init_dut();
+    if (watch_flr) flr_watch_on();
+    bsp_tb_top.u_axi.check_targets = 0;
+    start_fetch_waits();
+    waiting_fetches(cold, warm);
+    tb_note($sformatf("%0d cold and %0d warm fetches still waiting %0d cycles after the doorbells, %0d fetch entries in use",
+                      cold.size(), warm.size(), cycle - fetch_rung_at, fetch_tags_open()));
+    found = cold.size() >= 2 && warm.size() >= 2;
+    if (!found) begin
+      tb_error("fewer than two cold and two warm fetches waiting, so the stimulus missed");
+      walk_load_running = 0;
+    end
+  endtask
+
   // Wait for every checked copy of the ring functions within the progress limit
   task automatic wait_ring_progress(input string stage);
     longint unsigned stop = fetch_rung_at + FetchProgressLimit;
@@ -338,20 +357,11 @@
     longint unsigned last_done;
     int earlier;
     int stale = 0;
-    set_budget(600_000);
-    init_dut();
-    bsp_tb_top.u_axi.check_targets = 0;
-    start_fetch_waits();
+    bit found;
+    start_waiting_fetches(0, cold, warm, found);
+    if (!found) return;
 
     // Pick two cold and two warm functions whose fetches still wait
-    waiting_fetches(cold, warm);
-    tb_note($sformatf("%0d cold and %0d warm fetches still waiting %0d cycles after the doorbells, %0d fetch entries in use",
-                      cold.size(), warm.size(), cycle - fetch_rung_at, fetch_tags_open()));
-    if (cold.size() < 2 || warm.size() < 2) begin
-      tb_error("fewer than two cold and two warm fetches waiting, so the stimulus missed");
-      walk_load_running = 0;
-      return;
-    end
     targets.push_back(cold[0]);
     targets.push_back(warm[0]);
     targets.push_back(cold[cold.size() - 1]);
@@ -475,19 +485,9 @@
     int targets[$];
     longint unsigned rerun_at;
     bit torn[int];
-    set_budget(600_000);
-    init_dut();
-    flr_watch_on();
-    bsp_tb_top.u_axi.check_targets = 0;
-    start_fetch_waits();
-    waiting_fetches(cold, warm);
-    tb_note($sformatf("%0d cold and %0d warm fetches still waiting %0d cycles after the doorbells, %0d fetch entries in use",
-                      cold.size(), warm.size(), cycle - fetch_rung_at, fetch_tags_open()));
-    if (cold.size() < 2 || warm.size() < 2) begin
-      tb_error("fewer than two cold and two warm fetches waiting, so the stimulus missed");
-      walk_load_running = 0;
-      return;
-    end
+    bit found;
+    start_waiting_fetches(1, cold, warm, found);
+    if (!found) return;
     targets.push_back(cold[0]);
     targets.push_back(cold[cold.size() - 1]);
     targets.push_back(warm[0]);
