@@ -231,13 +231,7 @@
         post_load(f, 0, DIR_H2D, data_base(f), 0, SlideCopyBytes);
         post_load(f, 1, DIR_D2H, data_base(f) + 64'h10_0000, 64'h1_0000, SlideCopyBytes);
       end
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
+    ring_counted(funcs);
     first_bin = int'((cycle + FairWarmup + PerfBin - 1) / PerfBin);
     tb_note($sformatf("load running, windows from cycle %0d to %0d, one every %0d cycles",
                       first_bin * PerfBin, (first_bin + SlideSpanBins) * PerfBin,

@@ -206,13 +206,33 @@
     tb_note("translations warm");
   endtask
 
+  // Count the payload and ring both queues of every function
+  task automatic ring_counted(input int funcs);
+    fork
+      count_payload();
+    join_none
+    for (int f = 0; f < funcs; f++) begin
+      ring_doorbell(f, 0);
+      ring_doorbell(f, 1);
+    end
+  endtask
+
+  // Ring both queues of every function and wait until each has finished its first block
+  task automatic ring_to_first_blocks(input int funcs);
+    longint unsigned doorbells_at;
+    ring_counted(funcs);
+    doorbells_at = cycle;
+    wait_first_records(funcs, 2, 1, 100_000);
+    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
+                      cycle - doorbells_at));
+  endtask
+
   // Both directions at weight 1 on every function, translations warm, 4 KiB blocks
   task automatic test_throughput_weight_one();
     int funcs = 64;
     int log2 = 6;
     int posted = (1 << log2) - 2;
     int first_bin;
-    longint unsigned doorbells_at;
     set_budget(1_500_000);
     init_dut();
     model_off();
@@ -226,19 +246,9 @@
         post_load(f, 0, DIR_H2D, data_base(f) + block, block, 4096);
         post_load(f, 1, DIR_D2H, data_base(f) + 64'h10_0000 + block, 64'h1_0000 + block, 4096);
       end
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
 
     // Measure from the point where every queue has finished its first block
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
+    ring_to_first_blocks(funcs);
     measure_rates(cycle, "weight_one", first_bin);
     note_spread(first_bin, funcs, "weight one");
     expect_backlog(funcs, 2, posted + 1);
@@ -273,19 +283,7 @@
     int walks[4] = '{0, 0, 0, 0};
     int level[addr_t];
     longint unsigned moved;
-    longint unsigned doorbells_at;
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
-
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
+    ring_to_first_blocks(funcs);
     measure_rates(cycle, name, first_bin);
     note_spread(first_bin, funcs, label);
 
