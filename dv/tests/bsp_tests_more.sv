@@ -628,15 +628,7 @@
     // Remove VFs 2 and 3, then add VFs up to 6
     tb_note("NumVFs 3 to 1");
     bsp_tb_top.u_sb.set_vfs(1, 1);
-    for (int f = 2; f < 4; f++) begin
-      foreach (copies[i])
-        if (copies[i].func == f && !copies[i].recorded) begin
-          copies[i].recorded = 1;
-          copies[i].status = 32'hfd;
-          copies[i].seen_status = 32'hfd;
-        end
-      foreach (irq_owed[key]) if (key / 16 == f) irq_owed[key] = 0;
-    end
+    for (int f = 2; f < 4; f++) forget_function(f);
     wait_cycles(3000);
     tb_note("NumVFs 1 to 6");
     bsp_tb_top.u_sb.set_vfs(1, 6);
