@@ -315,6 +315,17 @@
     foreach (irq_owed[key]) if (key / 16 == func) irq_owed[key] = 0;
   endfunction
 
+  // Request the FLR of every VF in the same cycle
+  task automatic flr_every_vf();
+    for (int f = 1; f < int'(NumFunc); f++) begin
+      automatic int vf = f;
+      fork
+        bsp_tb_top.u_sb.flr(vf);
+      join_none
+    end
+    wait fork;
+  endtask
+
   // Post copies over one buffer pair that keep a queue busy and are never checked
   function automatic void add_repeat_load(int func, int queue, dir_e dir, addr_t iova,
                                           addr_t dev_off, int unsigned length, int count,
@@ -569,13 +580,7 @@
     tb_note($sformatf("%0d of 63 VFs under way, %0d with reads open", started, busy_vfs));
 
     // Reset every VF in the same cycle, and start the share window there
-    for (int f = 1; f < int'(NumFunc); f++) begin
-      automatic int vf = f;
-      fork
-        bsp_tb_top.u_sb.flr(vf);
-      join_none
-    end
-    wait fork;
+    flr_every_vf();
     take_snapshot(0);
     for (int f = 1; f < int'(NumFunc); f++) flr_check(f);
 

@@ -474,13 +474,7 @@
     tb_note($sformatf("%0d of 63 VFs under way", started));
 
     // FLR of every VF in one cycle
-    for (int f = 1; f < int'(NumFunc); f++) begin
-      automatic int vf = f;
-      fork
-        bsp_tb_top.u_sb.flr(vf);
-      join_none
-    end
-    wait fork;
+    flr_every_vf();
     for (int f = 1; f < int'(NumFunc); f++) flr_check(f, 20_000);
     if (records_of(0, 0) >= 60 || records_of(0, 1) >= 60)
       tb_error("the PF ran out of copies before every VF FLR was done");
