@@ -453,6 +453,13 @@ package bsp_tb_pkg;
 `endif
   endfunction
 
+  function automatic void model_expect_faults(int func, int queue, fault_kind_e kind, int count);
+`ifdef BSP_REF_MODEL
+    for (int i = 0; i < count; i++)
+      if (ref_model != null) ref_model.expect_fault(func, queue, int'(kind), 1);
+`endif
+  endfunction
+
   // Record and message arrival as the model sees them
   function automatic void model_record(int func, addr_t addr, byte unsigned payload[]);
 `ifdef BSP_REF_MODEL

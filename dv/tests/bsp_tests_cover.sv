@@ -392,9 +392,7 @@
       wait_cycles(16);
       start = cycle + 32;
       bsp_tb_top.u_host.late_cpls[0].send_cycle = longint'(start) + longint'(lead);
-`ifdef BSP_REF_MODEL
-      if (ref_model != null) ref_model.expect_fault(1, 0, int'(FK_CPL_UNEXPECTED), 1);
-`endif
+      model_expect_faults(1, 0, FK_CPL_UNEXPECTED, 1);
       expect_log(1, 0, FK_CPL_UNEXPECTED, longint'(late_hdr.tag));
       wait_cycles(int'(start - cycle));
       bsp_tb_top.u_mmio.mmio_post(2, int'(bsp_dpi_bar(0)), int'(bsp_dpi_queue_reg(0, QCtrl)),

@@ -323,10 +323,7 @@
     expect_log(3, 2, FK_CPL_TIMEOUT, longint'(pa));
     expect_log(3, 2, FK_QUEUE_HALT, 0);
     expect_log(3, 0, FK_CPL_UNEXPECTED, longint'(late_tag));
-`ifdef BSP_REF_MODEL
-    for (int i = 0; i < 8; i++)
-      if (ref_model != null) ref_model.expect_fault(3, 0, int'(FK_CPL_UNEXPECTED), 1);
-`endif
+    model_expect_faults(3, 0, FK_CPL_UNEXPECTED, 8);
 
     // Let the held completions arrive
     stop = cycle + 20_000;

@@ -528,10 +528,7 @@
     fill_source(1, DIR_H2D, iova, dev_off, 512);
     post_copy(1, 0, DIR_H2D, iova, dev_off, 512, 1);
     ring_doorbell(1, 0);
-`ifdef BSP_REF_MODEL
-    for (int i = 0; i < 8; i++)
-      if (ref_model != null) ref_model.expect_fault(1, 0, int'(FK_CPL_UNEXPECTED), 1);
-`endif
+    model_expect_faults(1, 0, FK_CPL_UNEXPECTED, 8);
     stop = cycle + 30_000;
     while (bsp_tb_top.u_host.late_cpls.size() > 0 && cycle < stop) wait_cycles(16);
     foreach (bsp_tb_top.u_host.read_log[i])
@@ -570,10 +567,7 @@
     setup_vector(1, 0);
     rewrite_data(1, 32'h1a7e_0002);
     setup_queue(1, 0, 5, 0);
-`ifdef BSP_REF_MODEL
-    for (int i = 0; i < 8; i++)
-      if (ref_model != null) ref_model.expect_fault(1, 0, int'(FK_CPL_UNEXPECTED), 1);
-`endif
+    model_expect_faults(1, 0, FK_CPL_UNEXPECTED, 8);
 
     // Copy with a skewed start, so the old byte counts (56 modulo 64) continue no new read
     stop = cycle + 150_000;

@@ -72,9 +72,7 @@
         bsp_tb_top.u_host.read_cpls[tag][0].data[b] = ~bsp_tb_top.u_host.read_cpls[tag][0].data[b];
     end
     expect_log(stray_func, 0, FK_CPL_UNEXPECTED, longint'(tag));
-`ifdef BSP_REF_MODEL
-    if (ref_model != null) ref_model.expect_fault(stray_func, 0, int'(FK_CPL_UNEXPECTED), 1);
-`endif
+    model_expect_faults(stray_func, 0, FK_CPL_UNEXPECTED, 1);
     tb_note($sformatf("%s of f%0d tag %0d at %h: a %s completion from f%0d goes first", what, func,
                       tag, bsp_tb_top.u_host.read_log[index].start, as_ur ? "UR" : "flipped data",
                       stray_func));
