@@ -269,16 +269,19 @@
     wait_cycles(200);
   endtask
 
-  // Overflow the log, clear the count with a write and let it count again
-  task automatic test_fault_overflow_clear();
+  // Fill the fault log from f1 and lose three faults
+  task automatic overflow_by_three();
     set_budget(60_000);
     init_dut();
     faults_seen.delete();
     enable_function(1);
-
-    // Fill the log and lose three faults
     post_doorbell_faults(int'(FaultLogDepth) + 3, 0);
     expect_overflow(3, "after the storm");
+  endtask
+
+  // Overflow the log, clear the count with a write and let it count again
+  task automatic test_fault_overflow_clear();
+    overflow_by_three();
 
     // Any write with its bytes enabled clears the count
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgFaultOverflowReg)), 64'h5a5a_0007, 4);
@@ -292,12 +295,7 @@
 
   // A write to the empty dword beside the overflow count leaves the count alone
   task automatic test_fault_overflow_empty_dword();
-    set_budget(60_000);
-    init_dut();
-    faults_seen.delete();
-    enable_function(1);
-    post_doorbell_faults(int'(FaultLogDepth) + 3, 0);
-    expect_overflow(3, "after the storm");
+    overflow_by_three();
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgFaultOverflowReg)) + 4, 64'hffff_ffff, 4);
     expect_overflow(3, "after a write to the empty dword beside it");
     check_all(0);
