@@ -40,6 +40,13 @@
     bsp_tb_top.u_host.data_stall_pct = 0;
   endtask
 
+  // Fill the staging of the functions' two queues behind a stalled data channel
+  task automatic stage_behind_stall(input int funcs[$], input string what);
+    bsp_tb_top.u_host.data_stall_pct = 100;
+    stage_copies(funcs, 2, StageCopyBytes);
+    stall_rq_data(what);
+  endtask
+
   // Staging filled behind a stalled data channel, before and after a reset taken with it full
   task automatic test_d2h_staging_stall();
     int funcs[$] = '{0, 3};
@@ -48,9 +55,7 @@
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
 
     // Fill the staging and expect every byte once the data channel opens
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("first stall");
+    stage_behind_stall(funcs, "first stall");
     wait_records(250_000);
     check_all();
 
@@ -59,9 +64,7 @@
 
     // Reset with the staging full
     tb_note("reset with the data channel stalled");
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall before the reset");
+    stage_behind_stall(funcs, "stall before the reset");
     bsp_tb_top.u_host.data_stall_pct = 100;
     first_cycle_access(64'h0000_0066_0000_3300);
     bsp_tb_top.u_host.data_stall_pct = 0;
@@ -73,9 +76,7 @@
     identity_data.delete();
     enable_function(0);
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall after the reset");
+    stage_behind_stall(funcs, "stall after the reset");
     wait_records(250_000);
     check_all();
   endtask
@@ -89,9 +90,7 @@
       bring_up(funcs[i], 2, 0);
       enable_function(funcs[i], 2);
     end
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall with 512-byte writes");
+    stage_behind_stall(funcs, "stall with 512-byte writes");
     wait_records(250_000);
     check_all();
   endtask
