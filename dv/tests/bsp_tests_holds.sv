@@ -420,6 +420,14 @@
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgCplTimeoutReg)), longint'(ReservedTimeoutTicks), 4);
   endtask
 
+  // Queue 1 of every VF halts on its timeout, and every case is accounted for
+  task automatic finish_reserved_test();
+    wait_records(60_000);
+    foreach (ReservedStatus[i]) expect_halt(i + 1, 1, ST_TIMEOUT);
+    check_all();
+    check_reserved_cases();
+  endtask
+
   // Each VF's data reads get one reserved status, then their data or nothing
   task automatic test_cpl_reserved_status_data();
     start_reserved_test();
@@ -438,10 +446,7 @@
         ring_doorbell(func, q);
       end
     end
-    wait_records(60_000);
-    foreach (ReservedStatus[i]) expect_halt(i + 1, 1, ST_TIMEOUT);
-    check_all();
-    check_reserved_cases();
+    finish_reserved_test();
   endtask
 
   // Each VF's first descriptor fetch on each queue gets one reserved status
@@ -464,10 +469,7 @@
       ring_doorbell(func, 0);
       ring_doorbell(func, 1);
     end
-    wait_records(60_000);
-    foreach (ReservedStatus[i]) expect_halt(i + 1, 1, ST_TIMEOUT);
-    check_all();
-    check_reserved_cases();
+    finish_reserved_test();
   endtask
 
   `BSP_TEST("test_d2h_split_ar_held", test_d2h_split_ar_held)
