@@ -380,6 +380,16 @@
     return latest;
   endfunction
 
+  // Every function up in bypass with fast AXI reads, checked without the model
+  task automatic bypass_all_up(input int queue_count);
+    model_off();
+    flr_watch_on();
+    bsp_tb_top.u_axi.r_latency_min = 4;
+    bsp_tb_top.u_axi.r_latency_max = 10;
+    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, queue_count, 0, 1, 6);
+    tb_note("64 functions up in bypass");
+  endtask
+
   // PF FLR while every function in bypass holds D2H descriptors
   task automatic test_flr_pf_many_held();
     longint unsigned request_at;
@@ -389,12 +399,7 @@
     longint late;
     set_budget(60_000);
     init_dut();
-    model_off();
-    flr_watch_on();
-    bsp_tb_top.u_axi.r_latency_min = 4;
-    bsp_tb_top.u_axi.r_latency_max = 10;
-    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, 1, 0, 1, 6);
-    tb_note("64 functions up in bypass");
+    bypass_all_up(1);
 
     // Twelve 4 KiB D2H copies on every function
     for (int f = 0; f < int'(NumFunc); f++) begin
@@ -439,12 +444,7 @@
     longint unsigned doorbells_at;
     set_budget(120_000);
     init_dut();
-    model_off();
-    flr_watch_on();
-    bsp_tb_top.u_axi.r_latency_min = 4;
-    bsp_tb_top.u_axi.r_latency_max = 10;
-    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, 2, 0, 1, 6);
-    tb_note("64 functions up in bypass");
+    bypass_all_up(2);
 
     // The PF copies both ways throughout, VFs read, write or both
     add_repeat_load(0, 0, DIR_H2D, host_alloc(0, 4096, 4096), dev_alloc(0, 4096, 4096), 4096, 60, 0);
