@@ -40,19 +40,22 @@
     bsp_tb_top.u_host.data_stall_pct = 0;
   endtask
 
+  // Fill the staging of the functions' two queues behind a stalled data channel
+  task automatic stage_behind_stall(input int funcs[$], input string what);
+    bsp_tb_top.u_host.data_stall_pct = 100;
+    stage_copies(funcs, 2, StageCopyBytes);
+    stall_rq_data(what);
+  endtask
+
   // Staging filled behind a stalled data channel, before and after a reset taken with it full
   task automatic test_d2h_staging_stall();
     int funcs[$] = '{0, 3};
-    longint unsigned data;
-    int status;
     set_budget(600_000);
     init_dut();
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
 
     // Fill the staging and expect every byte once the data channel opens
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("first stall");
+    stage_behind_stall(funcs, "first stall");
     wait_records(250_000);
     check_all();
 
@@ -61,29 +64,19 @@
 
     // Reset with the staging full
     tb_note("reset with the data channel stalled");
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall before the reset");
+    stage_behind_stall(funcs, "stall before the reset");
     bsp_tb_top.u_host.data_stall_pct = 100;
     first_cycle_access(64'h0000_0066_0000_3300);
     bsp_tb_top.u_host.data_stall_pct = 0;
-    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
-    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
-      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+    expect_block_id();
 
     // Start over and fill the staging again from its reset state
-    clear_state();
-    bsp_tb_top.u_sb.mirror();
-    queues.delete();
-    host_next.delete();
-    dev_next.delete();
+    start_over();
     data_mapped.delete();
     identity_data.delete();
     enable_function(0);
     foreach (funcs[i]) bring_up(funcs[i], 2, 0);
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall after the reset");
+    stage_behind_stall(funcs, "stall after the reset");
     wait_records(250_000);
     check_all();
   endtask
@@ -97,9 +90,7 @@
       bring_up(funcs[i], 2, 0);
       enable_function(funcs[i], 2);
     end
-    bsp_tb_top.u_host.data_stall_pct = 100;
-    stage_copies(funcs, 2, StageCopyBytes);
-    stall_rq_data("stall with 512-byte writes");
+    stage_behind_stall(funcs, "stall with 512-byte writes");
     wait_records(250_000);
     check_all();
   endtask
@@ -277,16 +268,19 @@
     wait_cycles(200);
   endtask
 
-  // Overflow the log, clear the count with a write and let it count again
-  task automatic test_fault_overflow_clear();
+  // Fill the fault log from f1 and lose three faults
+  task automatic overflow_by_three();
     set_budget(60_000);
     init_dut();
     faults_seen.delete();
     enable_function(1);
-
-    // Fill the log and lose three faults
     post_doorbell_faults(int'(FaultLogDepth) + 3, 0);
     expect_overflow(3, "after the storm");
+  endtask
+
+  // Overflow the log, clear the count with a write and let it count again
+  task automatic test_fault_overflow_clear();
+    overflow_by_three();
 
     // Any write with its bytes enabled clears the count
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgFaultOverflowReg)), 64'h5a5a_0007, 4);
@@ -300,12 +294,7 @@
 
   // A write to the empty dword beside the overflow count leaves the count alone
   task automatic test_fault_overflow_empty_dword();
-    set_budget(60_000);
-    init_dut();
-    faults_seen.delete();
-    enable_function(1);
-    post_doorbell_faults(int'(FaultLogDepth) + 3, 0);
-    expect_overflow(3, "after the storm");
+    overflow_by_three();
     reg_write(0, 1, int'(bsp_dpi_mg_reg(MgFaultOverflowReg)) + 4, 64'hffff_ffff, 4);
     expect_overflow(3, "after a write to the empty dword beside it");
     check_all(0);

@@ -207,13 +207,33 @@
     tb_note("translations warm");
   endtask
 
+  // Count the payload and ring both queues of every function
+  task automatic ring_counted(input int funcs);
+    fork
+      count_payload();
+    join_none
+    for (int f = 0; f < funcs; f++) begin
+      ring_doorbell(f, 0);
+      ring_doorbell(f, 1);
+    end
+  endtask
+
+  // Ring both queues of every function and wait until each has finished its first block
+  task automatic ring_to_first_blocks(input int funcs);
+    longint unsigned doorbells_at;
+    ring_counted(funcs);
+    doorbells_at = cycle;
+    wait_first_records(funcs, 2, 1, 100_000);
+    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
+                      cycle - doorbells_at));
+  endtask
+
   // Both directions at weight 1 on every function, translations warm, 4 KiB blocks
   task automatic test_throughput_weight_one();
     int funcs = 64;
     int log2 = 6;
     int posted = (1 << log2) - 2;
     int first_bin;
-    longint unsigned doorbells_at;
     set_budget(1_500_000);
     init_dut();
     model_off();
@@ -227,19 +247,9 @@
         post_load(f, 0, DIR_H2D, data_base(f) + block, block, 4096);
         post_load(f, 1, DIR_D2H, data_base(f) + 64'h10_0000 + block, 64'h1_0000 + block, 4096);
       end
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
 
     // Measure from the point where every queue has finished its first block
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
+    ring_to_first_blocks(funcs);
     measure_rates(cycle, "weight_one", first_bin);
     note_spread(first_bin, funcs, "weight one");
     expect_backlog(funcs, 2, posted + 1);
@@ -274,19 +284,7 @@
     int walks[4] = '{0, 0, 0, 0};
     int level[addr_t];
     longint unsigned moved;
-    longint unsigned doorbells_at;
-    fork
-      count_payload();
-    join_none
-    for (int f = 0; f < funcs; f++) begin
-      ring_doorbell(f, 0);
-      ring_doorbell(f, 1);
-    end
-    doorbells_at = cycle;
-
-    wait_first_records(funcs, 2, 1, 100_000);
-    tb_note($sformatf("every queue has finished a block %0d cycles after the doorbells",
-                      cycle - doorbells_at));
+    ring_to_first_blocks(funcs);
     measure_rates(cycle, name, first_bin, held);
     note_spread(first_bin, funcs, label);
 
@@ -309,13 +307,9 @@
     expect_clean_run();
   endtask
 
-  // Bring up every function with its data on 4 KiB leaves, then warm the ring pages with a short
-  // copy on the last data page, which the blocks never use
-  task automatic warm_miss_rings(input int funcs, input int log2);
-    init_dut();
-    model_off();
-    bsp_tb_top.u_axi.check_targets = 0;
-    for (int f = 0; f < funcs; f++) bring_up(f, 2, 0, 0, log2);
+  // Run a short copy each way on the last data page of every function, so that its ring pages
+  // are translated before the load starts
+  task automatic warm_ring_pages(input int funcs);
     for (int f = 0; f < funcs; f++) begin
       post_load(f, 0, DIR_H2D, data_base(f) + DataSpan - 64'h1000, 0, 64);
       post_load(f, 1, DIR_D2H, data_base(f) + DataSpan - 64'h1000, 64'h1_0000, 64);
@@ -324,6 +318,16 @@
     end
     wait_first_records(funcs, 2, 0, 200_000);
     tb_note("ring translations warm");
+  endtask
+
+  // Bring up every function with its data on 4 KiB leaves, then warm the ring pages on the last
+  // data page, which the blocks never use
+  task automatic warm_miss_rings(input int funcs, input int log2);
+    init_dut();
+    model_off();
+    bsp_tb_top.u_axi.check_targets = 0;
+    for (int f = 0; f < funcs; f++) bring_up(f, 2, 0, 0, log2);
+    warm_ring_pages(funcs);
   endtask
 
   // Queue H2D blocks from the bottom of the span, D2H blocks from its middle

@@ -356,29 +356,12 @@
 
   // Reset held over one rising edge under traffic on two functions
   task automatic test_reset_one_edge();
-    longint unsigned data;
-    int status;
     set_budget(60_000);
     init_dut();
-    for (int f = 0; f < 2; f++) bring_up(f, 2, 0);
-    for (int f = 0; f < 2; f++)
-      for (int q = 0; q < 2; q++) begin
-        add_copy(f, q, q == 0 ? DIR_H2D : DIR_D2H, 16384, 1, 1, 3, 7);
-        ring_doorbell(f, q);
-      end
-    wait_cycles(2500);
-    tb_note("reset low over one rising edge");
-    first_cycle_access(64'h0000_0066_0000_3300, 1);
-    reg_read(0, 1, int'(bsp_dpi_mg_reg(MgIdReg)), 4, data, status);
-    if (status != StatusOk || data[31:0] != bsp_dpi_block_id())
-      tb_error($sformatf("ID read after reset %h status %0d", data, status));
+    reset_under_traffic(2, 2500, 64'h0000_0066_0000_3300, 1, "reset low over one rising edge");
 
     // Start over and copy again on both functions
-    clear_state();
-    bsp_tb_top.u_sb.mirror();
-    queues.delete();
-    host_next.delete();
-    dev_next.delete();
+    start_over();
     for (int f = 0; f < 2; f++) bring_up(f, 1, 0);
     add_copy(0, 0, DIR_D2H, 4096);
     add_copy(1, 0, DIR_H2D, 4096);
@@ -397,6 +380,16 @@
     return latest;
   endfunction
 
+  // Every function up in bypass with fast AXI reads, checked without the model
+  task automatic bypass_all_up(input int queue_count);
+    model_off();
+    flr_watch_on();
+    bsp_tb_top.u_axi.r_latency_min = 4;
+    bsp_tb_top.u_axi.r_latency_max = 10;
+    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, queue_count, 0, 1, 6);
+    tb_note("64 functions up in bypass");
+  endtask
+
   // PF FLR while every function in bypass holds D2H descriptors
   task automatic test_flr_pf_many_held();
     longint unsigned request_at;
@@ -406,12 +399,7 @@
     longint late;
     set_budget(60_000);
     init_dut();
-    model_off();
-    flr_watch_on();
-    bsp_tb_top.u_axi.r_latency_min = 4;
-    bsp_tb_top.u_axi.r_latency_max = 10;
-    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, 1, 0, 1, 6);
-    tb_note("64 functions up in bypass");
+    bypass_all_up(1);
 
     // Twelve 4 KiB D2H copies on every function
     for (int f = 0; f < int'(NumFunc); f++) begin
@@ -456,12 +444,7 @@
     longint unsigned doorbells_at;
     set_budget(120_000);
     init_dut();
-    model_off();
-    flr_watch_on();
-    bsp_tb_top.u_axi.r_latency_min = 4;
-    bsp_tb_top.u_axi.r_latency_max = 10;
-    for (int f = 0; f < int'(NumFunc); f++) bring_up(f, 2, 0, 1, 6);
-    tb_note("64 functions up in bypass");
+    bypass_all_up(2);
 
     // The PF copies both ways throughout, VFs read, write or both
     add_repeat_load(0, 0, DIR_H2D, host_alloc(0, 4096, 4096), dev_alloc(0, 4096, 4096), 4096, 60, 0);
@@ -491,13 +474,7 @@
     tb_note($sformatf("%0d of 63 VFs under way", started));
 
     // FLR of every VF in one cycle
-    for (int f = 1; f < int'(NumFunc); f++) begin
-      automatic int vf = f;
-      fork
-        bsp_tb_top.u_sb.flr(vf);
-      join_none
-    end
-    wait fork;
+    flr_every_vf();
     for (int f = 1; f < int'(NumFunc); f++) flr_check(f, 20_000);
     if (records_of(0, 0) >= 60 || records_of(0, 1) >= 60)
       tb_error("the PF ran out of copies before every VF FLR was done");
