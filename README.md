@@ -70,7 +70,7 @@ misses its target is also in the known-issues list below.
 | Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.5% D2H | `test_throughput_4k_leaves` |
 | Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
 | Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.9% H2D, 87.8% D2H (misses) | `test_throughput_translation_misses` |
-| Same, each function's streams in gigabyte regions of their own | at least 90% each | 88.8% H2D, 82.9% D2H (misses) | `test_throughput_translation_misses_spread` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 88.8% H2D, 82.9% D2H, and 88.8% to 89.9% H2D and 78.8% to 88.4% D2H on seeds 1 to 8 (means 89.6% and 86.0%) (misses) | `test_throughput_translation_misses_spread` |
 | Same, each page mapped just before its copy is posted, three to six copies queued on each stream | at least 90% each | 70.1% H2D, 70.5% D2H (misses) | `test_throughput_pages_mapped_late` |
 | Same, one copy queued behind the running one | at least 90% each | 46.9% H2D, 47.4% D2H (misses) | `test_throughput_pages_mapped_one_ahead` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
@@ -182,11 +182,14 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 - With every 4 KiB copy on a page not yet cached, 64 functions reach 89.9% H2D and 87.8% D2H
   (`test_throughput_translation_misses`), and 88.8% H2D and 82.9% D2H when each function's two streams walk
-  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`). In both
-  tests every page is mapped before the copies start. The table walks set the rate. In each measured window of
-  65,536 cycles the seven walkers open to copies make about 700 to 730 table reads, about all they can at the host
-  model's latency. About 170 to 240 of the reads are of levels 2 and 1, which the 64-entry table-pointer cache does
-  not keep for 128 streams. These two figures move by several percent with small changes of read scheduling: the
+  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`, 88.8% to 89.9%
+  H2D and 78.8% to 88.4% D2H on seeds 1 to 8, means 89.6% and 86.0%). In both tests every page is mapped before the
+  copies start. The table walks set the rate. In each measured window of 65,536 cycles the seven walkers open to
+  copies make about 700 to 730 table reads, about all they can at the host model's latency. About 170 to 250 of the
+  reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams. In the spread
+  test the walkers move 1,723 to 1,825 pages a window on seeds 1 to 8, 84% to 89% of both directions together, and
+  how those pages divide between the two directions varies from window to window. These two figures move by several
+  percent with small changes of read scheduling: the
   same tests gave 89.9% and 91.2%, and 89.9% and 88.7%, on the tree with the weighted walkers but without the pool
   waiter rule of the read round. They also rest on the level 0 fill placing the next three valid leaves of each
   table read, so they hold only while the next pages are mapped when their table is read. When each page is mapped
