@@ -1176,7 +1176,7 @@ Because leaves are 4 KiB or larger and aligned, these cuts also stop every reque
 Scheduling
 ----------
 
-Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN (zero when the minimums sum past the total), up to its MAX. A read holds its tag and its lines from the cycle its header is accepted on RQ until the read has ended and its data has been used. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. A function waits while its next read needs more lines or tags than its MAX, or than its MIN and the shared pool can give, and the other functions go on. While a function waits for room in the shared pool or in the block and that room keeps being returned, it keeps its turn in the read round, so no other function reads past it from the shared pool and no deficit is raised. When no read has returned the room it lacks (shared tags, shared lines, or tags or lines of the block) for 256 cycles, the round goes on without it until such room is returned again. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
+Reads and writes each get a weighted deficit round robin over functions, with a quantum of MF_WEIGHT x 64 bytes. A function that has a descriptor to run but no request ready, for example while the translation of its next request is looked up, still gets its quantum in every round and can bank up to four quanta above 512 bytes, so the rounds it waits through do not lower its share. Completion records and MSI-X messages are charged to their function's write share. Of the 216 data tags and 1,024 lines, each function always gets up to its MIN and can take from the shared pool, which is the total less the sum of every function's MIN (zero when the minimums sum past the total), up to its MAX. A read holds its tag and its lines from the cycle its header is accepted on RQ until the read has ended and its data has been used. A MIN above MAX acts as MAX. The block never holds more data reads in flight than 216 or more lines than 1,024 in total, nor more than MAX of either for one function. When minimums sum past the total, QUOTA_OVERCOMMIT is set and minimums become best effort. A function waits while its next read needs more lines or tags than its MAX, or than its MIN and the shared pool can give, and the other functions go on. While a function waits for room in the shared pool or in the block and that room keeps being returned, it keeps its turn in the read round, so no other function reads past it from the shared pool and no deficit is raised. When no read has returned the room it lacks (shared tags, shared lines, or tags or lines of the block) for 256 cycles, the round goes on without it until such room is returned again. Table reads, descriptor fetches, records and MSI-X messages take precedence on RQ and are not charged to quotas.
 
 Tags
 ----

@@ -167,8 +167,9 @@ module bsp_sched_drr
 
   always_comb begin
     for (int unsigned f = 0; f < NumFunc; f++) begin
-      deficit_t quantum, charged;
+      deficit_t quantum, bank, charged;
       quantum = $signed(DeficitW'(weight_i[f]) << 6);
+      bank = $signed(DeficitW'(weight_i[f]) << (6 + BankShift)) + Rest;
       charged = deficit_q[f] - $signed(DeficitW'(charge_bytes));
       deficit_d[f] = deficit_q[f];
       if (scrub_i[f]) begin
@@ -178,6 +179,10 @@ module bsp_sched_drr
       end else if (raise && part_q[f]) begin
         deficit_d[f] = (deficit_q[f] + quantum > quantum + Rest) ? quantum + Rest
                        : deficit_q[f] + quantum;
+      end else if (raise && !idle_q[f]) begin
+        // Bank the quanta of a function waiting for its next request, such as a translation, so
+        // the rounds it misses meanwhile do not lower its share
+        deficit_d[f] = (deficit_q[f] + quantum > bank) ? bank : deficit_q[f] + quantum;
       end else if (raise && idle_q[f] && (deficit_q[f] < Rest)) begin
         deficit_d[f] = (deficit_q[f] + quantum > Rest) ? Rest : deficit_q[f] + quantum;
       end else if (charge_pop && (charge_func == func_t'(f))) begin
@@ -213,6 +218,8 @@ module bsp_sched_drr
   `BSP_ASSERT(DrrPickAdmitted, pick && HasQuota |-> res_ok_i[pick_func])
   for (genvar f = 0; f < NumFunc; f++) begin : g_assert
     `BSP_ASSERT(DrrDeficitAboveFloor, deficit_q[f] >= Floor - Rest)
+    `BSP_ASSERT(DrrDeficitBelowBank,
+                deficit_q[f] <= $signed(DeficitW'((2 ** WeightW - 1) << (6 + BankShift))) + Rest)
   end
 `endif
 

@@ -16,6 +16,9 @@ package bsp_sched_pkg;
   // Deficit of an idle function and the cap above one quantum
   localparam int signed RestDeficit = MaxReqBytes;
 
+  // A function that has work but no request ready banks up to 2 ** BankShift quanta above rest
+  localparam int unsigned BankShift = 2;
+
   // A signed element type, because elements of a signed packed array are unsigned
   typedef logic signed [DeficitW-1:0] deficit_t;
 

@@ -1853,6 +1853,66 @@ module tb_sched;
     end
   endtask
 
+  // Measure shares of backlogged functions with weights 1 to 8 while every 4 KiB page of their
+  // copies waits for a lookup of its own
+  task automatic measure_walk_shares(int dir, string what, int funcs, int walk_min, int walk_max,
+                                     int length);
+    longint unsigned bytes[NumFunc];
+    longint unsigned total;
+    int weight_sum;
+    real worst;
+    weight_sum = 0;
+    for (int f = 0; f < funcs; f++) begin
+      set_weight(f, 1 + f % 8);
+      set_tag_quota(f, 1, 216);
+      set_line_quota(f, 4, 1024);
+      weight_sum += 1 + f % 8;
+      func_sb[f].mps = 3'd1;
+      func_sb[f].mrrs = 3'd2;
+      u_xlat.map_mode[f] = MAP_4K;
+      add_desc(f, dir, 64'h0000_0040_0000_0000 + (64'(f) << 30), 48'h0, length, 1'b1);
+    end
+    u_xlat.min_latency = walk_min;
+    u_xlat.max_latency = walk_max;
+    wait_cycles(20000);
+    for (int f = 0; f < funcs; f++) bytes[f] = (dir == 0) ? read_bytes[f] : write_bytes[f];
+    wait_cycles(65536);
+    total = 0;
+    for (int f = 0; f < funcs; f++) begin
+      bytes[f] = ((dir == 0) ? read_bytes[f] : write_bytes[f]) - bytes[f];
+      total += bytes[f];
+    end
+    worst = 0.0;
+    for (int f = 0; f < funcs; f++) begin
+      real share, target, error;
+      share = real'(bytes[f]) / real'(total);
+      target = real'(1 + f % 8) / real'(weight_sum);
+      error = (share > target ? share - target : target - share) / target;
+      if (error > worst) worst = error;
+      if (f < 8 || error > 0.05) begin
+        $display("  %s function %0d weight %0d: %0d bytes, share %0.4f, target %0.4f", what, f,
+                 1 + f % 8, bytes[f], share, target);
+      end
+      if (error > 0.05) fail($sformatf("%s share of function %0d off by more than 5%%", what, f));
+    end
+    $display("  %s: %0d bytes in the window, worst share error %0.2f%%", what, total,
+             100.0 * worst);
+    for (int f = 0; f < funcs; f++) begin
+      func_teardown[f] = 1'b1;
+      func_bme[f] = 1'b0;
+    end
+    u_xlat.min_latency = 2;
+    u_xlat.max_latency = 20;
+    u_tags.min_latency = 20;
+    u_tags.max_latency = 40;
+    drain(200000);
+    for (int f = 0; f < funcs; f++) begin
+      func_teardown[f] = 1'b0;
+      func_bme[f] = 1'b1;
+      set_weight(f, 1);
+    end
+  endtask
+
   // Both directions at once on every function with 4 KiB copies
   task automatic test_throughput();
     longint unsigned rd_start, wr_start, rd_bytes, wr_bytes;
@@ -1908,6 +1968,19 @@ module tb_sched;
     measure_shares(0, "read");
   endtask
 
+  // RQ takes a header in about one cycle of ten, so reads are backlogged behind it
+  task automatic test_fair_read_walks();
+    u_tags.min_latency = 500;
+    u_tags.max_latency = 700;
+    rq_hdr_pct = 10;
+    measure_walk_shares(0, "read", NumFunc, 600, 900, 1 << 20);
+  endtask
+
+  task automatic test_fair_write_walks();
+    u_wr.ready_every = 4;
+    measure_walk_shares(1, "write", NumFunc, 600, 900, 1 << 20);
+  endtask
+
   task automatic test_reset_mid();
     reg_rsp_t rsp;
     random_traffic(8, 40, 8000);
@@ -1954,6 +2027,8 @@ module tb_sched;
       "fair_write",
       "fair_write_records",
       "fair_read",
+      "fair_read_walks",
+      "fair_write_walks",
       "reset_mid"
   };
 
@@ -1994,6 +2069,8 @@ module tb_sched;
       "fair_write": test_fair_write();
       "fair_write_records": test_fair_write_records();
       "fair_read": test_fair_read();
+      "fair_read_walks": test_fair_read_walks();
+      "fair_write_walks": test_fair_write_walks();
       "reset_mid": test_reset_mid();
       default: fail($sformatf("unknown test %s", name));
     endcase
