@@ -467,6 +467,8 @@ The bsp_xlat, bsp_func, bsp_msix, bsp_sched_quota and bsp_queue_flags rows come 
 
 In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 134 ps. It starts at an invalidation epoch and passes the walkers' scope check. The weighted walker turns and lookup places take their lowest tag over the 128 flows in two cycles, and the second cycle, a balanced tree over the sixteen group winners, has 360 ps for the places and 396 ps for the turns. Sharing by weight grew bsp_xlat from 204,226 to 318,427 cells, most of it in ``u_lookup``.
 
+bsp_sched_drr was run alone (``make synth SYN_UNITS=sched_drr``) before and after functions that wait for their next request began to bank quanta. It grew from 32,368 to 38,862 cells. Its worst paths start at the ``stuck_i`` port and run through the round-robin pick, with -505 ps before and -499 ps after to the ``pick_onehot_o`` port and -37 ps before and -47 ps after to ``deficit_q``. These paths carry the 600 ps input delay of the unit constraints, and a port-to-port path carries the 600 ps output delay as well. In bsp_sched, ``stuck_i`` comes from a register of bsp_sched_quota, so these figures do not show the slack of the paths inside the block, and bsp_sched has not been synthesized as a whole unit.
+
 The bsp_queue_track run was made on a machine loaded with about 18 jobs on 8 cores, so its Yosys time is longer than the logic alone explains. bsp_queue_track spent 17 minutes of its run in ABC. Before the restructuring its ABC run did not end within 60 minutes of the first full-size attempt.
 
 In the earlier bsp_msix run, before the message slots kept their IOVA apart from the translated page, the worst path into a flop had +190 ps, from ``func_sb_i`` (port) through the function mask and the direct send into a message slot. The 20 worst paths of this tree's run all end at ports, and its worst path into a flop was not reported. In bsp_wr the worst path into a flop has +591 ps, from ``axi_rvalid_i`` (port) to the emit FIFO.

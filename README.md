@@ -91,9 +91,9 @@ misses its target is also in the known-issues list below.
 | m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
 | m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
 | FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 26 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
-| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 336% reads, 351% writes (misses) | `test_fairness_translation_misses` |
-| Same, each page mapped just before its copy is posted | within 5% | 40.9% reads, 41.0% writes (misses) | `test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late` |
-| Same, windows opened once every stream has finished two copies, each stream topped up when it holds two or fewer | within 5% | 10.2% reads, 9.0% writes (misses) | `test_fairness_steady_pages_mapped_late`, `test_fairness_writes_steady_pages_mapped_late` |
+| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 528% reads, 485% writes (misses) | `test_fairness_translation_misses` |
+| Same, each page mapped just before its copy is posted | within 5% | 40.9% reads, 40.7% writes (misses) | `test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late` |
+| Same, windows opened once every stream has finished two copies, each stream topped up when it holds two or fewer | within 5% | 2.7% reads, 3.3% writes | `test_fairness_steady_pages_mapped_late`, `test_fairness_writes_steady_pages_mapped_late` |
 | First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 58,960 cycles, 11,705 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
@@ -148,6 +148,7 @@ Each run so far and each failure it found, with the cause, is listed here:
 
 | Seeds | Tree | Passed | Failed, and what became of it |
 | --- | --- | --- | --- |
+| 301 to 400 | tree before the banked quanta of waiting functions and the shared test tasks, with the weighted walkers | 100 | none |
 | 101 to 200 | tree with the MSI-X address and pool-waiter fixes, before the weighted walkers, the queue restart and ERROR fixes and the lookup timing changes | 100 | none |
 | 201 to 300 | previous tree | 99 | 253 (the model matched the one FK_QUEUE_HALT of f22 q0 that the design logged to an optional expectation left by an FLR, and counted the required one from the later bus-master clear missing, fixed in the model, passes now) |
 | 101 to 200 | previous tree | 100 | none |
@@ -203,10 +204,15 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 - When the walkers set the rate, the weighted shares are far from the 5% target. The walkers and the lookup places
   are shared by start-time fair queueing on the weights, so each waiting flow gets walks in proportion to its
   weight, but a weight-1 function moves only one to three pages in a 65,536-cycle window, so a single page is a
-  large part of its share. The worst share error is 336% for reads and 351% for writes when every block needs a
-  table read of its own (`test_fairness_translation_misses`), and 40.9% and 41.0% when each page is mapped just
-  before its copy is posted (`test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late`), where
-  the average share of each weight lies between 0.94 and 1.26 times its weighted share. With the walkers given
+  large part of its share. The worst share error is 528% for reads and 485% for writes when every block needs a
+  table read of its own (`test_fairness_translation_misses`), and 40.9% and 40.7% in the first windows after the
+  start when each page is mapped just before its copy is posted (`test_fairness_pages_mapped_late`,
+  `test_fairness_writes_pages_mapped_late`), where the average share of each weight lies between 0.94 and 1.26
+  times its weighted share. Once every stream has finished two copies, the same streams are within the target
+  (2.7% and 3.3%, `test_fairness_steady_pages_mapped_late`, `test_fairness_writes_steady_pages_mapped_late`),
+  because a function that waits for a translation keeps the quanta of the rounds it waits through. That banking
+  moved the every-block-misses figures from 336% and 351%, since a weight-1 function moves one or two pages a
+  window there and one page more or less changes its error by about 100%. With the walkers given
   in turn without weights the errors were 602%, 610%, 125.0% and 110.7%. Two mends were tried, a weight credit
   and then the fair queueing now in the design, so the target is listed as missed.
 - While 63 functions miss or fault on every page, a 256-byte copy on the 64th with its translations cached takes
