@@ -1137,7 +1137,7 @@ The physical address is the leaf's address plus the IOVA bits below the leaf siz
 
 Each table read is one 64-byte aligned memory read of the PF (function 0) on RQ with a tag from 0 to 7. It returns the eight entries around the one needed, and the block may keep all eight leaves. Table reads are not translated and need the PF's bus mastering. While the PF's bus mastering is off or the PF is in teardown, a lookup that needs a table read waits, as described under Fault kinds.
 
-The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, so a message never waits for a walker behind the table reads of copies. The other seven are shared by weight between flows, where a flow is one function's reads (data reads and descriptor fetches) or its writes (data writes, records and messages). Each flow has a walk tag, and every walk that a flow starts on these walkers raises its tag by 3,360 / MF_WEIGHT, rounded to the nearest integer. The virtual time is the tag at which the latest such walk started, and a tag below it counts as equal to it. While lookups wait for a walker, a free walker goes to the waiting flow with the lowest tag, and among equal tags a flow that was below the virtual time goes first. With all flows waiting, each flow therefore gets walks in proportion to its function's weight. Once a lookup of flow f waits, every other flow g starts at most ⌊s_f / s_g⌋ + 1 walks before f gets a walker, where s is the rise of a flow's tag per walk, so with equal weights that is two walks of each other flow. The waiting lookups of one flow take that flow's walkers in rotation, and a message that finds its own walker busy waits like any other lookup. A lookup that misses holds one of 31 places while it waits. When a miss finds no place, its flow is owed one. While any flow is owed a place, a free place goes only to a flow whose tag ranks no lower than the best ranked owed flow, and the others retry. Owed flows that leave a place unclaimed for 255 cycles lose their claim. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
+The block caches 4 KiB leaves in 1,024 entries of 128 sets, and large leaves and table pointers in two caches of 64 entries each. A lookup that misses both leaf caches joins a walk already reading its page or takes one of eight walkers, and the walk starts at the deepest table that the table-pointer cache holds for the IOVA. One of the eight walkers is kept for the lookups of MSI-X messages, so a message never waits for a walker behind the table reads of copies. The other seven are shared by weight between flows, where a flow is one function's reads (data reads and descriptor fetches) or its writes (data writes, records and messages). Each flow has a walk tag, and every walk that a flow starts on these walkers raises its tag by 3,360 / MF_WEIGHT, rounded to the nearest integer. The virtual time is the tag at which the latest such walk started, and a tag below it counts as equal to it. While lookups wait for a walker, a free walker goes to the waiting flow with the lowest tag, and among equal tags a flow that was below the virtual time goes first. Flows with equal tags otherwise take turns in the order of function number, each function's reads before its writes, starting after the flow of the latest walk, so reads and writes alternate. With all flows waiting, each flow therefore gets walks in proportion to its function's weight. Once a lookup of flow f waits, every other flow g starts at most ⌊s_f / s_g⌋ + 1 walks before f gets a walker, where s is the rise of a flow's tag per walk, so with equal weights that is two walks of each other flow. The waiting lookups of one flow take that flow's walkers in rotation, and a message that finds its own walker busy waits like any other lookup. A lookup that misses holds one of 31 places while it waits. When a miss finds no place, its flow is owed one. While any flow is owed a place, a free place goes only to a flow whose tag ranks no lower than the best ranked owed flow, and the others retry. Owed flows that leave a place unclaimed for 255 cycles lose their claim. When a level 0 read returns, the needed leaf and those of the next three entries that are valid leaves are placed in the 4 KiB cache, so a copy that moves up through consecutive pages needs one table read for every 16 KiB. The other leaves of the read are not placed. A sequential copy has already used those before the needed one, and with 64 functions sharing the cache, those further on would mostly be replaced before the copy reaches them. A pointer to that level 0 table is placed in the 4 KiB cache as well, under the first page of its 2 MiB region, so the next walk in the region reads only level 0 even when the table-pointer cache no longer holds it.
 
 No walk starts for a function in teardown. Its lookups, including those already waiting for a walker, are answered with a retry, and the requesting unit discards the descriptor fetch, data request, record or message that made them. A walk that started before the teardown is left to the function's invalidation, which marks it stale.
 

@@ -85,7 +85,9 @@ module bsp_xlat_lookup
   typedef logic [WalkLeadW-1:0] lead_t;
   typedef logic [PlaceKeyW-1:0] place_key_t;
 
-  // A function's reads or writes, which share walkers by weight
+  // A function's reads or writes, which share walkers by weight. The direction is the low bit,
+  // so the turns among equal tags alternate between reads and writes instead of serving every
+  // waiting flow of one direction before the other's.
   typedef logic [FuncW:0] flow_t;
   typedef logic [NumFlow-1:0] flow_mask_t;
 
@@ -236,7 +238,13 @@ module bsp_xlat_lookup
   assign epoch_next = epoch_i ^ flip_i;
 
   function automatic flow_t flow_of(func_t func, logic write);
-    return {write, func};
+    return {func, write};
+  endfunction
+
+  function automatic flow_mask_t flows_of(func_mask_t funcs);
+    flow_mask_t flows;
+    for (int unsigned f = 0; f < NumFunc; f++) flows[2*f+:2] = {2{funcs[f]}};
+    return flows;
   endfunction
 
   function automatic xlat_leaf_t make_leaf(func_t func, leaf_size_e size,
@@ -742,7 +750,7 @@ module bsp_xlat_lookup
     owed_next = owed_timeout ? owed_q & ~place_ok_q : owed_q;
     if (grant) owed_next[client_flow] = 1'b0;
     if (owed_retry) owed_next[p3_flow] = 1'b1;
-    owed_next = owed_next & ~{teardown_i, teardown_i};
+    owed_next = owed_next & ~flows_of(teardown_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

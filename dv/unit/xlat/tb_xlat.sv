@@ -402,8 +402,8 @@ module tb_xlat;
         if (dut.u_lookup.charge && int'(dut.u_lookup.p3_flow) != f) begin
           int g, bound;
           g = int'(dut.u_lookup.p3_flow);
-          bound = int'(bsp_xlat_pkg::WalkStep[weight[f%NumFunc]])
-                / int'(bsp_xlat_pkg::WalkStep[weight[g%NumFunc]]) + 1;
+          bound = int'(bsp_xlat_pkg::WalkStep[weight[f/2]])
+                / int'(bsp_xlat_pkg::WalkStep[weight[g/2]]) + 1;
           walks_ahead[f][g]++;
           if (walks_ahead[f][g] > turn_ahead_most) turn_ahead_most = walks_ahead[f][g];
           if (walks_ahead[f][g] > bound)
@@ -1595,6 +1595,89 @@ module tb_xlat;
     wait_idle();
   endtask
 
+  // Reads and writes of sixteen functions at equal weight, every lookup on a block of its own, so
+  // every flow waits for walks. Equal tags must alternate the directions, because serving every
+  // waiting flow of one direction before the other stalls all copies of that direction together.
+  localparam logic [63:0] RegionTurns = 64'h0000_0005_0000_0000;
+  localparam int TurnsWarmup = 20_000;
+  localparam int TurnsSpan = 60_000;
+  localparam int TurnsRunLimit = 6;
+
+  bit turns_counting = 1'b0;
+  int turns_run = 0;
+  int turns_run_longest = 0;
+  int turns_runs = 0;
+  int turns_walks = 0;
+  logic turns_last_write;
+
+  always @(posedge clk) begin
+    if (rst_n && turns_counting && dut.u_lookup.charge) begin
+      if (turns_walks > 0 && dut.u_lookup.p3_q.write == turns_last_write) begin
+        turns_run++;
+      end else begin
+        turns_run = 1;
+        turns_runs++;
+      end
+      if (turns_run > turns_run_longest) turns_run_longest = turns_run;
+      turns_last_write = dut.u_lookup.p3_q.write;
+      turns_walks++;
+    end
+  end
+
+  task automatic test_direction_turns();
+    int first_func = 32;
+    int funcs = 16;
+    int pages = 96;
+    int finished = 0;
+    bit stop = 1'b0;
+    int saved_min, saved_max;
+    for (int f = first_func; f < first_func + funcs; f++) begin
+      set_root(f, new_table());
+      for (int p = 0; p < 2 * pages; p++) begin
+        map(f, RegionTurns + (64'(4 * p) << 12), 0, (40'(f) << 20) | 40'(p), 1, 1);
+      end
+    end
+    saved_min = walk_latency_min;
+    saved_max = walk_latency_max;
+    walk_latency_min = 600;
+    walk_latency_max = 600;
+
+    // Run a read copy and a write copy on every function until the span is over
+    for (int f = first_func; f < first_func + funcs; f++) begin
+      for (int half = 0; half < 2; half++) begin
+        fork
+          automatic int func = f;
+          automatic int client = half;
+          begin
+            for (int p = client * pages; p < (client + 1) * pages && !stop; p++) begin
+              xlat_rsp_t got;
+              lookup(client, func, RegionTurns + (64'(4 * p) << 12), client == 1, got);
+              if (got.fault != XF_NONE) fail($sformatf("copy f%0d page %0d faulted", func, p));
+              repeat ($urandom_range(200)) @(negedge clk);
+            end
+            finished++;
+          end
+        join_none
+      end
+    end
+    repeat (TurnsWarmup) @(negedge clk);
+    turns_counting = 1'b1;
+    repeat (TurnsSpan) @(negedge clk);
+    turns_counting = 1'b0;
+    stop = 1'b1;
+    while (finished < 2 * funcs) @(negedge clk);
+
+    // Compare the longest run of walks in one direction with the limit
+    $display("  %0d walks in %0d runs of one direction, longest %0d", turns_walks, turns_runs,
+             turns_run_longest);
+    if (turns_walks == 0) fail("no walks started");
+    if (turns_run_longest > TurnsRunLimit)
+      fail($sformatf("%0d walks in a row went to one direction", turns_run_longest));
+    walk_latency_min = saved_min;
+    walk_latency_max = saved_max;
+    wait_idle();
+  endtask
+
   // Layouts a power of two apart, with every function on six pages of its own window
   localparam logic [63:0] RegionStride = 64'h0000_0004_0000_0000;
 
@@ -1761,6 +1844,10 @@ module tb_xlat;
     $display("xlat: walker turns by weight");
     test_weighted_turns();
     finish_test("weighted_turns");
+
+    $display("xlat: walker turns across directions");
+    test_direction_turns();
+    finish_test("direction_turns");
 
     if (fault_events != fault_responses) begin
       $display("FAIL fault_events: %0d events for %0d faulting responses", fault_events,
