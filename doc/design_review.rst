@@ -271,7 +271,7 @@ Each row is a fault found in the plan by working a concrete case through it, wit
      - high
      - Walkers and owed lookup places go to waiting flows (one function's reads or its writes) by start-time fair queueing on the functions' weights, so a waiting flow f waits for at most floor(s_f / s_g) + 1 walks of each other flow g, where s is the rise of a flow's tag per walk. A leaf used more than once, such as a ring page, is kept over leaves used once.
      - xlat unit ``streams``, ``weighted_turns`` and ``reused_kept``, ``test_throughput_translation_misses_spread``, ``test_quiet_function_noisy_walks``
-     - the order holds (assertions LookupTurnOrder, LookupTagNear and LookupPlaceOrder). The spread test reaches 88.8% H2D and 82.9% D2H against 90% and is a known issue
+     - the order holds (assertions LookupTurnOrder, LookupTagNear and LookupPlaceOrder). The spread test reaches 89.7% H2D and 90.8% D2H against 90% and is a known issue
    * - U17
      - A D2H request split at a device 4 KiB boundary took its first burst's read data only after its second AR, so a subordinate that holds ARREADY while it returns data stopped the D2H path.
      - high

@@ -393,12 +393,12 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
      - Yosys time
      - Worst path
    * - bsp_xlat
-     - 318,427
+     - 319,473
      - 16
-     - 94
+     - 85
      - 0
-     - 13:20 min
-     - ``u_walk`` group FIFO to ``req_ready_o`` (port)
+     - not recorded
+     - ``u_inv`` epoch to the leaf cache's cap flags
    * - bsp_func
      - 84,381
      - 0
@@ -465,7 +465,7 @@ Each of the units below was synthesized alone with ``make synth SYN_UNITS=<unit>
 
 The bsp_xlat, bsp_func, bsp_msix, bsp_sched_quota and bsp_queue_flags rows come from the RTL of this tree. The bsp_wr, bsp_cpl_move and bsp_cpl_drain rows come from a tree whose RTL of those units is the same as this tree's, and the bsp_regs and bsp_queue_track rows from earlier trees.
 
-In bsp_xlat the worst internal path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 134 ps. It starts at an invalidation epoch and passes the walkers' scope check. The weighted walker turns and lookup places take their lowest tag over the 128 flows in two cycles, and the second cycle, a balanced tree over the sixteen group winners, has 360 ps for the places and 396 ps for the turns. Sharing by weight grew bsp_xlat from 204,226 to 318,427 cells, most of it in ``u_lookup``.
+In bsp_xlat the worst path ends at the leaf cache's cap flags (``u_lookup/u_leaf/at_cap_q``), with 85 ps, and the walkers' group FIFO to ``req_ready_o`` has 119 ps. These figures come from the RTL in which reads and writes alternate among walker turns of equal tag, with 318,427 cells and 94 ps before that change. It starts at an invalidation epoch and passes the walkers' scope check. The weighted walker turns and lookup places take their lowest tag over the 128 flows in two cycles, and the second cycle, a balanced tree over the sixteen group winners, has 360 ps for the places and 396 ps for the turns. Sharing by weight grew bsp_xlat from 204,226 to 318,427 cells, most of it in ``u_lookup``.
 
 bsp_sched_drr was run alone (``make synth SYN_UNITS=sched_drr``) before and after functions that wait for their next request began to bank quanta. It grew from 32,368 to 38,862 cells. Its worst paths start at the ``stuck_i`` port and run through the round-robin pick, with -505 ps before and -499 ps after to the ``pick_onehot_o`` port and -37 ps before and -47 ps after to ``deficit_q``. These paths carry the 600 ps input delay of the unit constraints, and a port-to-port path carries the 600 ps output delay as well. In bsp_sched, ``stuck_i`` comes from a register of bsp_sched_quota, so these figures do not show the slack of the paths inside the block, and bsp_sched has not been synthesized as a whole unit.
 

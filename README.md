@@ -69,10 +69,10 @@ misses its target is also in the known-issues list below.
 | Both directions at weight 1 on every function | at least 90% each | 90.9% H2D, 94.4% D2H | `test_throughput_weight_one` |
 | Both directions with translated rings and data on 4 KiB leaves, six pages per function in one 2 MiB region | at least 90% each | 90.8% H2D, 94.5% D2H | `test_throughput_4k_leaves` |
 | Same, each function's six pages 1 MiB above the previous function's | at least 90% each | 90.8% H2D, 94.3% D2H | `test_throughput_4k_leaves_stride` |
-| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 89.9% H2D, 87.8% D2H (misses) | `test_throughput_translation_misses` |
-| Same, each function's streams in gigabyte regions of their own | at least 90% each | 88.8% H2D, 82.9% D2H, and 88.8% to 89.9% H2D and 78.8% to 88.4% D2H on seeds 1 to 8 (means 89.6% and 86.0%) (misses) | `test_throughput_translation_misses_spread` |
-| Same, each page mapped just before its copy is posted, three to six copies queued on each stream | at least 90% each | 70.1% H2D, 70.5% D2H (misses) | `test_throughput_pages_mapped_late` |
-| Same, one copy queued behind the running one | at least 90% each | 46.9% H2D, 47.4% D2H (misses) | `test_throughput_pages_mapped_one_ahead` |
+| Both directions with every 4 KiB copy on a page not yet cached | at least 90% each | 88.0% H2D, 89.1% D2H (misses) | `test_throughput_translation_misses` |
+| Same, each function's streams in gigabyte regions of their own | at least 90% each | 89.7% H2D, 90.8% D2H, and 89.0% to 90.0% H2D and 84.7% to 91.5% D2H on seeds 1 to 8 (means 89.7% and 88.0%) (misses) | `test_throughput_translation_misses_spread` |
+| Same, each page mapped just before its copy is posted, three to six copies queued on each stream | at least 90% each | 73.1% H2D, 69.3% D2H (misses) | `test_throughput_pages_mapped_late` |
+| Same, one copy queued behind the running one | at least 90% each | 48.1% H2D, 46.9% D2H (misses) | `test_throughput_pages_mapped_one_ahead` |
 | H2D rate with host and device offsets that differ mod 64 | 88.9% ceiling | 89.6% | `test_throughput_misaligned` |
 | Read share, weights 1 to 8, non-zero minimums, every 65,536-cycle window | within 5% of the weighted share | 2.50% worst deviation | `test_fairness_weights_with_minimums` |
 | Write share, same, D2H only | within 5% | 1.67% worst deviation | `test_fairness_writes` |
@@ -91,16 +91,16 @@ misses its target is also in the known-issues list below.
 | m_axi_rready_o with read data waiting while RQ takes no headers or no data for 4,000 cycles | high within 8 cycles | low for at most 0 cycles | `test_axi_rready_rq_stall` |
 | m_axi_rready_o with read data waiting while the subordinate holds ARREADY until its data is taken, D2H copies split at device 4 KiB boundaries | high within 8 cycles, every copy done | never low, 16 of 16 records | `test_d2h_split_ar_held` |
 | FLR done and bus-master clear while another function's W beats are held ahead of the function's burst | within 600 cycles | 18 and 26 cycles | `test_flr_write_behind_held_w`, `test_bme_clear_write_behind_held_w` |
-| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 528% reads, 485% writes (misses) | `test_fairness_translation_misses` |
+| Weighted shares, weights 1 to 8, while every block needs a table read | within 5% | 580% reads, 493% writes (misses) | `test_fairness_translation_misses` |
 | Same, each page mapped just before its copy is posted | within 5% | 40.9% reads, 40.7% writes (misses) | `test_fairness_pages_mapped_late`, `test_fairness_writes_pages_mapped_late` |
 | Same, windows opened once every stream has finished two copies, each stream topped up when it holds two or fewer | within 5% | 2.7% reads, 3.3% writes | `test_fairness_steady_pages_mapped_late`, `test_fairness_writes_steady_pages_mapped_late` |
-| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 58,960 cycles, 11,705 cycles (misses) | `test_quiet_function_noisy_walks` |
+| First record of every queue while 63 functions miss or fault on every page, and the quiet function's 256-byte copy | within 64,000 cycles, within 3,000 cycles | at most 50,027 cycles, 16,267 cycles (misses) | `test_quiet_function_noisy_walks` |
 
 Synthesis (`make synth`) has not produced a full-size netlist. The second attempt was still in ABC after 175 minutes,
 55 of them on bsp_queue_state, so the under-an-hour target is missed (see the known issues). Run alone from the same
 configuration and constraints with `make synth SYN_UNITS=<unit>`, bsp_msix (91,938 cells) has +61 ps, bsp_wr
 (76,374) +536 ps, bsp_cpl_move (33,943) +231 ps, bsp_cpl_drain (101,305) +224 ps, bsp_queue_track (45,495) +396 ps,
-bsp_queue_flags (89,549) +576 ps, bsp_sched_quota (43,676) +306 ps, bsp_xlat (318,427) +94 ps, bsp_func (84,381)
+bsp_queue_flags (89,549) +576 ps, bsp_sched_quota (43,676) +306 ps, bsp_xlat (319,473) +85 ps, bsp_func (84,381)
 +184 ps and bsp_regs (12,701) +594 ps of setup slack at the slow corner before placement. The bsp_regs and
 bsp_queue_track figures come from earlier trees, and the others from RTL that is the same as this tree's. The
 weighted walker turns grew bsp_xlat from 204,226 cells, and their first version had -2,800 ps until its lowest-tag
@@ -120,7 +120,7 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 | --- | --- | --- | --- |
 | Lint, full size on flops and on macro tiles, reduced size | `make lint` | yes | clean |
 | Elaboration, on flops and on macro tiles | `make elab` | yes | clean |
-| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 129 tests and the 8 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 31 and 22 |
+| Unit, top-level and macro-tile tests | `make test` | yes | the top-level list passed 131 tests and the 9 listed known issues failed, the macro-tile list passed 9, and the cpl, sched and xlat unit testbenches passed 29, 33 and 23 |
 | Line, branch and cover point coverage of the top-level tests | `make coverage` | yes, from the `make test` build | 98.6% of lines, 97.1% of branches, 9 of 9 cover points |
 | SymbiYosys proofs, CI set | `make formal FORMAL_CI=1` | yes | barrier unbounded, tag pool to depth 18, line pool to depth 10, three cover tasks: all pass, in 162 s two at a time |
 | SymbiYosys proofs, full set | `make formal` | no, about 40 minutes | all 10 tasks passed in 2,248 s, one at a time (depths, engines and times in formal/sby/README.rst) |
@@ -134,11 +134,9 @@ the concurrent SVA forms of the formal properties (formal/sby/sva.f) are bound i
 CI builds the top-level testbench once, with coverage, and with every flop and RAM word starting from values chosen
 by the seed, so state that is not reset shows up as a failure. It then runs the listed tests on one worker per core,
 longest first by the times in dv/tests/times.txt, beside the unit testbenches, the macro-tile testbench and the CI
-proofs. In the CI run of this tree from a fresh clone on the 8-core machine, with one proof of the full set running
-beside it, `.ci/run` took 33 minutes, over the requirements' half hour: the testbench build took 672 s and the
-top-level tests 734 s. The two stale MSI-X translation tests (about 280 s each) and the page-mapping tests added
-most of the growth. Each PASS or FAIL line gives
-the test's wall time, and the run keeps the times in the build folder for the next run's order.
+proofs. In the CI run of this tree from a fresh clone on the 8-core machine, `.ci/run` took 31 minutes, over the
+requirements' half hour: the testbench build took 633 s and the top-level tests 728 s. The stale MSI-X translation
+tests and the page-mapping tests take most of the top-level time. Each PASS or FAIL line gives the test's wall time, and the run keeps the times in the build folder for the next run's order.
 
 `test_random_mixed` runs four fixed seeds in CI. Each runs more than 200,000 cycles with 8 to 64 functions, random
 weights and quotas changed in mid-traffic, copies across 4 KiB and 2 MiB boundaries over mixed leaves, injected
@@ -182,29 +180,30 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
 
 ## Known issues
 
-- With every 4 KiB copy on a page not yet cached, 64 functions reach 89.9% H2D and 87.8% D2H
-  (`test_throughput_translation_misses`), and 88.8% H2D and 82.9% D2H when each function's two streams walk
-  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`, 88.8% to 89.9%
-  H2D and 78.8% to 88.4% D2H on seeds 1 to 8, means 89.6% and 86.0%). In both tests every page is mapped before the
+- With every 4 KiB copy on a page not yet cached, 64 functions reach 88.0% H2D and 89.1% D2H
+  (`test_throughput_translation_misses`), and 89.7% H2D and 90.8% D2H when each function's two streams walk
+  consecutive new pages in gigabyte regions of their own (`test_throughput_translation_misses_spread`, 89.0% to 90.0%
+  H2D and 84.7% to 91.5% D2H on seeds 1 to 8, means 89.7% and 88.0%). In both tests every page is mapped before the
   copies start. The table walks set the rate. In each measured window of 65,536 cycles the seven walkers open to
   copies make about 700 to 730 table reads, about all they can at the host model's latency. About 170 to 250 of the
   reads are of levels 2 and 1, which the 64-entry table-pointer cache does not keep for 128 streams. In the spread
-  test the walkers move 1,723 to 1,825 pages a window on seeds 1 to 8, 84% to 89% of both directions together, and
+  test, on the tree before reads and writes alternated among walker turns, the walkers moved 1,723 to 1,825 pages a
+  window on seeds 1 to 8, 84% to 89% of both directions together, and
   how those pages divide between the two directions varies from window to window. These two figures move by several
   percent with small changes of read scheduling: the
   same tests gave 89.9% and 91.2%, and 89.9% and 88.7%, on the tree with the weighted walkers but without the pool
   waiter rule of the read round. They also rest on the level 0 fill placing the next three valid leaves of each
   table read, so they hold only while the next pages are mapped when their table is read. When each page is mapped
   just before its copy is posted, a level 0 read can place only the pages of copies already queued. With three to
-  six copies queued on each stream, 64 functions reach 70.1% H2D and 70.5% D2H
+  six copies queued on each stream, 64 functions reach 73.1% H2D and 69.3% D2H
   (`test_throughput_pages_mapped_late`, about 3.5 pages for each level 0 read, and 70.1% to 72.1% H2D and 72.0%
   to 74.0% D2H on seeds 1 to 6 of the tree before the weighted walkers). With one copy queued behind the running
-  one, they reach 46.9% H2D and 47.4% D2H (`test_throughput_pages_mapped_one_ahead`, about 2 pages for each level
+  one, they reach 48.1% H2D and 46.9% D2H (`test_throughput_pages_mapped_one_ahead`, about 2 pages for each level
   0 read, and 47.6% to 48.8% H2D and 47.6% to 48.3% D2H on seeds 1 to 6 of the tree before the weighted walkers).
 - When the walkers set the rate, the weighted shares are far from the 5% target. The walkers and the lookup places
   are shared by start-time fair queueing on the weights, so each waiting flow gets walks in proportion to its
   weight, but a weight-1 function moves only one to three pages in a 65,536-cycle window, so a single page is a
-  large part of its share. The worst share error is 528% for reads and 485% for writes when every block needs a
+  large part of its share. The worst share error is 580% for reads and 493% for writes when every block needs a
   table read of its own (`test_fairness_translation_misses`), and 40.9% and 40.7% in the first windows after the
   start when each page is mapped just before its copy is posted (`test_fairness_pages_mapped_late`,
   `test_fairness_writes_pages_mapped_late`), where the average share of each weight lies between 0.94 and 1.26
@@ -216,7 +215,7 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   in turn without weights the errors were 602%, 610%, 125.0% and 110.7%. Two mends were tried, a weight credit
   and then the fair queueing now in the design, so the target is listed as missed.
 - While 63 functions miss or fault on every page, a 256-byte copy on the 64th with its translations cached takes
-  11,705 cycles against 3,000 (`test_quiet_function_noisy_walks`). Its leaves are replaced by the other functions'
+  16,267 cycles against 3,000 (`test_quiet_function_noisy_walks`). Its leaves are replaced by the other functions'
   fills, and each of its walks waits behind at most floor(s_f / s_g) + 1 walks of every other flow, as Translation
   states, which is more than the one walk of every other function that the turns allowed before the weights
   governed them (7,142 cycles then). On the tree that first had the weighted turns, seeds 1
@@ -241,8 +240,8 @@ Run them with `make mutants MUTANT_UNITS="regs queue wr msix func"`.
   cycles after the unmask.
 - The full-size design has not been synthesized or timed. The second `make synth` attempt was still in ABC after 175
   minutes, 55 of them on bsp_queue_state, so the run misses its hour.
-- `.ci/run` took 33 minutes on the 8-core machine for this tree, over the half hour that CI aims at. The
-  top-level list now holds 137 tests, and the longest, the two stale MSI-X translation tests, run about 280 s each.
+- `.ci/run` took 31 minutes on the 8-core machine for this tree, over the half hour that CI aims at. The
+  top-level list holds 140 tests.
 - `make pnr` has not passed. Its only run, of bsp_regs at the reduced size on a loaded machine, reached global routing
   with 15,710 cells and +343 ps of setup and +0.16 ps of hold slack over both corners, and was stopped
   after 52 minutes of detailed routing with 223 violations left in its second pass. The other seven units have not been
