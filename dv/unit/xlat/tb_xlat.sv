@@ -1497,6 +1497,39 @@ module tb_xlat;
     walk_latency_max = saved_max;
   endtask
 
+  // Copies on every function, a read copy on the first half of the pages and a write copy on the
+  // second, each lookup on a block 16 KiB from the last
+  bit copies_stop;
+  int copies_finished;
+
+  task automatic start_paired_copies(int first_func, int funcs, int pages, logic [63:0] region);
+    copies_stop = 1'b0;
+    copies_finished = 0;
+    for (int f = first_func; f < first_func + funcs; f++) begin
+      for (int half = 0; half < 2; half++) begin
+        fork
+          automatic int func = f;
+          automatic int client = half;
+          begin
+            for (int p = client * pages; p < (client + 1) * pages && !copies_stop; p++) begin
+              xlat_rsp_t got;
+              lookup(client, func, region + (64'(4 * p) << 12), client == 1, got);
+              if (got.fault != XF_NONE) fail($sformatf("copy f%0d page %0d faulted", func, p));
+              repeat ($urandom_range(200)) @(negedge clk);
+            end
+            copies_finished++;
+          end
+        join_none
+      end
+    end
+  endtask
+
+  // Stop the copies after their current lookups
+  task automatic stop_paired_copies(int funcs);
+    copies_stop = 1'b1;
+    while (copies_finished < 2 * funcs) @(negedge clk);
+  endtask
+
   // Misses of sixteen functions with weights 1 to 8, two copies each, on blocks 16 KiB apart so
   // every lookup needs a walk of its own. The shared walkers are saturated, and each function's
   // walks must follow its weight.
@@ -1519,8 +1552,6 @@ module tb_xlat;
     int pages = 128;
     int weight_sum = 0;
     int total = 0;
-    int finished = 0;
-    bit stop = 1'b0;
     int saved_min, saved_max;
     real worst = 0.0;
     int worst_func = 0;
@@ -1541,30 +1572,12 @@ module tb_xlat;
     turn_wait_longest = 0;
     turn_ahead_most = 0;
 
-    // Run every copy until the span is over
-    for (int f = first_func; f < first_func + funcs; f++) begin
-      for (int half = 0; half < 2; half++) begin
-        fork
-          automatic int func = f;
-          automatic int client = half;
-          begin
-            for (int p = client * pages; p < (client + 1) * pages && !stop; p++) begin
-              xlat_rsp_t got;
-              lookup(client, func, RegionWeighted + (64'(4 * p) << 12), client == 1, got);
-              if (got.fault != XF_NONE) fail($sformatf("copy f%0d page %0d faulted", func, p));
-              repeat ($urandom_range(200)) @(negedge clk);
-            end
-            finished++;
-          end
-        join_none
-      end
-    end
+    start_paired_copies(first_func, funcs, pages, RegionWeighted);
     repeat (WeightedWarmup) @(negedge clk);
     weighted_counting = 1'b1;
     repeat (WeightedSpan) @(negedge clk);
     weighted_counting = 1'b0;
-    stop = 1'b1;
-    while (finished < 2 * funcs) @(negedge clk);
+    stop_paired_copies(funcs);
 
     // Compare each function's walks with its weighted share
     for (int f = first_func; f < first_func + funcs; f++) total += weighted_walks[f];
@@ -1628,8 +1641,6 @@ module tb_xlat;
     int first_func = 32;
     int funcs = 16;
     int pages = 96;
-    int finished = 0;
-    bit stop = 1'b0;
     int saved_min, saved_max;
     for (int f = first_func; f < first_func + funcs; f++) begin
       set_root(f, new_table());
@@ -1642,30 +1653,12 @@ module tb_xlat;
     walk_latency_min = 600;
     walk_latency_max = 600;
 
-    // Run a read copy and a write copy on every function until the span is over
-    for (int f = first_func; f < first_func + funcs; f++) begin
-      for (int half = 0; half < 2; half++) begin
-        fork
-          automatic int func = f;
-          automatic int client = half;
-          begin
-            for (int p = client * pages; p < (client + 1) * pages && !stop; p++) begin
-              xlat_rsp_t got;
-              lookup(client, func, RegionTurns + (64'(4 * p) << 12), client == 1, got);
-              if (got.fault != XF_NONE) fail($sformatf("copy f%0d page %0d faulted", func, p));
-              repeat ($urandom_range(200)) @(negedge clk);
-            end
-            finished++;
-          end
-        join_none
-      end
-    end
+    start_paired_copies(first_func, funcs, pages, RegionTurns);
     repeat (TurnsWarmup) @(negedge clk);
     turns_counting = 1'b1;
     repeat (TurnsSpan) @(negedge clk);
     turns_counting = 1'b0;
-    stop = 1'b1;
-    while (finished < 2 * funcs) @(negedge clk);
+    stop_paired_copies(funcs);
 
     // Compare the longest run of walks in one direction with the limit
     $display("  %0d walks in %0d runs of one direction, longest %0d", turns_walks, turns_runs,
